@@ -1,0 +1,315 @@
+=====================================
+Jarafuel-PIFO microarchitecture
+=====================================
+
+1 Units
+=======
+
+The block is split into seven units under ``jf_pifo_top``, which holds only
+instances and wiring. Each table below is written by its owning unit only.
+Another unit reads it through a read port of the owner, and forwards the
+owner's recent writes from the owner's broadcast bus where it needs them.
+
+========= ============= ========================================================
+Prefix    Module        Owns
+========= ============= ========================================================
+qm\_      jf_qm         enqueue pipeline, response FIFO, payload and next-word
+                        arrays (pop copy and walker copy), pop-filled free list,
+                        never-used counter, per-queue configuration, enqueue-side
+                        queue state, dequeue-side replica of enqueue counts
+rank\_    jf_rank       per-queue policy state (last finish, last round), wide
+                        rank computation, global and SP class windows
+aft\_     jf_aft        push FIFO, look-ahead reads, pop decision, op issue,
+                        dequeue-side queue state, its replica for qm, head table
+tree\_    jf_tree       PIFO levels 0 to 6, level-3 head mirror, hazard logic
+deq\_     jf_deq        credit balance, grant, output FIFO, dequeue stream
+rcl\_     jf_reclaim    flush records, walker, walker-filled free list
+regs\_    jf_regs       AXI4-Lite slave, global registers, counters, drain
+========= ============= ========================================================
+
+``jf_rank_clamp`` is a combinational module owned by the rank engine and
+instantiated in the tracker, where keys enter the tree.
+
+All RTL includes ``jf_params.vh`` and ``jf_defs.vh`` inside the module body.
+The small build defines ``JF_CFG_SMALL`` and changes only those values.
+
+2 Per-queue tables
+==================
+
+The per-queue tables and their fields are listed below. Widths are for the
+shipped build.
+
+================= ====== ======================================================= ==============
+Table             Owner  Fields                                                  Read by
+================= ====== ======================================================= ==============
+config            qm     enable 1, enable request 1, class 3, cost 16, budget    qm (E0 to E1)
+                         16, cap 16
+enqueue state     qm     tail 15, enqueue count 16, enqueue units 24,            qm (E0 to E1)
+                         generation 2, stale made 2, flushing 1
+enqueue replica   qm     enqueue count 16, enqueue units 24, generation 2        aft look-ahead
+policy state      rank   last finish 32, last round 29                           rank (E0 to E1)
+dequeue state     aft    dequeue count 16, dequeue units 24, stale dropped 2     aft look-ahead
+dequeue replica   aft    same fields as dequeue state                            qm (E0 to E1)
+head table        aft    head index 15                                           reclaim
+drop, pop counts  regs   32 each, with a read copy each                          regs
+================= ====== ======================================================= ==============
+
+Occupancy is enqueue count minus dequeue count, modulo 2^16. Backlog is
+enqueue units minus dequeue units, modulo 2^24. The stale count of a queue is
+stale made minus stale dropped, modulo 4.
+
+Every unit that owns a table needing a reset value sweeps it after reset, one
+queue per cycle, and raises its ``*_init_done``. ``jf_regs`` combines them into
+``regs_init_done``. The tree needs no sweep because a node whose parent
+counter is zero is treated as empty whatever the RAM holds.
+
+3 Enqueue pipeline (jf_qm with jf_rank)
+=======================================
+
+A beat, a per-queue register operation or a deferred enable (a recheck) takes
+one slot of the pipeline. The pipeline never stalls. ``s_enq_tready`` is a
+registered signal that is low when the response FIFO or the push FIFO might
+overflow with the slots already in flight, when a register operation takes
+the slot, or before ``regs_init_done``.
+
+===== ====================================================================
+Stage Work
+===== ====================================================================
+E0    input register (beat, time_ns sampled at acceptance), per-queue read
+      addresses for config, enqueue state, dequeue replica, policy state
+E1    read data, forwarding of commits and pop decisions
+E2    checks, final config, WFQ multiply
+E3    rank additions (both head and backlogged variants)
+E4    commit: status, allocation, payload and next-word writes, table writes,
+      response, commit bus, flush record, register operation result
+E5    head arrival to the push FIFO, and the same-cycle pop fix-up below
+===== ====================================================================
+
+The head-arrival decision in E4 (cycle *c*) counts pops decided up to cycle
+*c* - 1, read from the registered decision bus. A pop of the last descriptor
+of the same queue decided in cycle *c* itself is seen in E5: the beat is then
+a head arrival after all and is pushed in E5. The link that E4 wrote into the
+popped entry is harmless because that entry is free and not in the tree.
+
+A disable commits in E4 of its slot. The tracker sees ``qm_e4_disable_*``
+from the E4 registers in the same cycle and treats a pop of that queue decided
+in that cycle as stale, so the snapshot counts exactly the pops decided before
+the commit.
+
+4 Pop path (jf_aft, jf_tree, jf_deq)
+====================================
+
+In cycle *t* - 1 the tracker computes the candidate entry *C* that a pop in
+cycle *t* takes and issues the look-ahead reads for it. The tree offers the
+root head *A* (with its young flag) and the second entry *B* (the smaller of
+root entry 1 and the head of the child node of *A*). The candidate is *B* when
+a POP or REPLACE is issued in cycle *t* - 1 and *A* is not young, and *A*
+otherwise. A pop in cycle *t* takes *B* when *A* is young and *A* otherwise,
+which equals *C*.
+
+The look-ahead reads, issued in cycle *t* - 1 with data in cycle *t*, are the
+payload and the next word of *C*.index, the enqueue replica and the dequeue
+state of *C*.queue. Writes made in cycle *t* - 1 are forwarded: the tracker's
+own decision, and the commit bus of ``jf_qm``.
+
+Issue rule in cycle *t*: a pop is issued when the tree is ready, *C* is
+valid, ``deq_grant`` is high, and either no push waits or the turn is the
+pop's. The turn passes to the push after a pop that took no push, and to the
+pop after a push. When the pop is stale or takes the last descriptor and a
+push waits, the push becomes the replacement of a REPLACE and both are served.
+The issue decision does not depend on look-ahead data, so the next candidate
+select is early in the cycle.
+
+5 Inter-unit signals
+====================
+
+5.1 Enqueue side to rank engine
+-------------------------------
+
+================= ====== ==== =====================================================
+Signal            From   W    Meaning
+================= ====== ==== =====================================================
+qm_e0_valid       qm     1    a beat is in E0 (register operations excluded)
+qm_e0_queue       qm     14   queue, read address of the policy state
+qm_e0_len         qm     14   length
+qm_e0_hrank       qm     16   host rank
+qm_e0_time        qm     48   time_ns sampled at acceptance
+qm_e2_class       qm     3    class in force, valid with the beat in E2
+qm_e2_cost        qm     16   cost in force
+qm_e2_budget      qm     16   budget in force
+qm_e4_valid       qm     1    a beat is in E4
+qm_e4_commit      qm     1    the beat in E4 is accepted
+qm_e4_head_pre    qm     1    head_pre of the beat in E4 (interface section 6)
+rank_e4_wkey      rank   32   wide rank of the beat in E4, selected by head_pre
+================= ====== ==== =====================================================
+
+The rank engine forwards its own policy-state writes between beats of one
+queue. ``rank_e4_wkey`` may depend combinationally on ``qm_e4_head_pre``.
+
+5.2 Queue manager and tracker
+-----------------------------
+
+================== ====== ==== =====================================================
+Signal             From   W    Meaning
+================== ====== ==== =====================================================
+qm_push_valid      qm     1    head arrival, written into the push FIFO (E5)
+qm_push_queue      qm     14
+qm_push_gen        qm     2
+qm_push_index      qm     15
+qm_push_wkey       qm     32   wide rank (units under SRPT)
+aft_push_afull     aft    1    registered, fewer than 8 free push FIFO entries
+aft_push_wr_count  aft    8    push FIFO writes, modular
+aft_push_rd_count  aft    8    push FIFO reads (pushes issued), modular
+aft_la_valid       aft    1    look-ahead read enable (cycle *t* - 1)
+aft_la_queue       aft    14
+aft_la_index       aft    15
+qm_la_payload      qm     30   payload[index] in cycle *t*, no forwarding
+qm_la_next         qm     56   next word (pop copy)[index], no forwarding
+qm_la_enq          qm     42   enqueue replica[queue]: {gen, units, count}
+qm_cmt_valid       qm     1    E4 changed the enqueue replica of qm_cmt_queue
+qm_cmt_queue       qm     14
+qm_cmt_enq         qm     42   new enqueue replica value
+qm_cmt_link_valid  qm     1    E4 wrote a next word (link behind the old tail)
+qm_cmt_link_index  qm     15   old tail
+qm_cmt_link_next   qm     56   next word written
+qm_e4_disable      qm     1    a disable commits in this cycle (from E4 registers)
+qm_e4_disable_queue qm    14
+qm_rep_valid       qm     1    dequeue replica read enable (E0)
+qm_rep_queue       qm     14
+aft_rep_data       aft    42   dequeue replica in E1: {dropped, units, count}
+aft_dec_valid      aft    1    a pop is decided in this cycle
+aft_dec_queue      aft    14
+aft_dec_stale      aft    1
+aft_dec_last       aft    1    the live pop took the last descriptor
+aft_dec_deq        aft    42   new dequeue state {dropped, units, count}
+aft_free_valid     aft    1    a live pop's index is freed
+aft_free_index     aft    15
+================== ====== ==== =====================================================
+
+The commit bus and the decision bus describe the current cycle and are
+registered by the receiver before use. A stale pop changes only the dropped
+count.
+
+5.3 Reclaim
+-----------
+
+================== ====== ==== =====================================================
+Signal             From   W    Meaning
+================== ====== ==== =====================================================
+qm_flush_valid     qm     1    flush record at a disable commit (snapshot above zero)
+qm_flush_queue     qm     14
+qm_flush_count     qm     16   snapshot
+rcl_head_rd_valid  rcl    1    head table read
+rcl_head_rd_queue  rcl    14
+aft_head_rd_index  aft    15   head index, the cycle after the read
+rcl_walk_rd_valid  rcl    1    walker copy read
+rcl_walk_rd_index  rcl    15
+qm_walk_next_index qm     15   next index, the cycle after the read
+rcl_alloc_valid    rcl    1    walker free list offers an index
+rcl_alloc_index    rcl    15
+qm_rcl_alloc_ready qm     1    qm takes it in this cycle
+rcl_qop_valid      rcl    1    recheck at the end of a walk
+rcl_qop_queue      rcl    14
+rcl_qop_count      rcl    16   snapshot of the finished walk
+qm_rcl_qop_ready   qm     1    qm takes the recheck into a slot
+================== ====== ==== =====================================================
+
+The walker starts a record only when ``aft_push_rd_count`` has passed the
+value of ``aft_push_wr_count`` registered with the record, so any head
+arrival of the queue has been issued and the head table is current. The recheck
+clears the flushing flag at its commit, applies a held enable, and reports the
+snapshot to the drop counters, so those counters have one update source.
+
+5.4 Registers
+-------------
+
+================== ====== ==== =====================================================
+Signal             From   W    Meaning
+================== ====== ==== =====================================================
+regs_init_done     regs   1    every sweep has ended
+regs_policy        regs   3
+regs_queue_count   regs   15
+regs_drain         regs   1
+regs_wfq_shift     regs   4
+regs_credit_limit  regs   20
+regs_credit_load   regs   1    pulse, load the balance with the limit
+regs_qop_valid     regs   1    per-queue operation
+qm_qop_ready       qm     1
+regs_qop_write     regs   1
+regs_qop_field     regs   3
+regs_qop_queue     regs   14
+regs_qop_wdata     regs   32
+qm_qop_commit      qm     1    an operation commits (E4), register or recheck
+qm_qop_commit_*    qm          queue, field, write, wdata, status (interface 13.2)
+qm_qop_rdata       qm     32   register value read or after the write
+qm_drop_valid      qm     1    drop counter update
+qm_drop_queue      qm     14
+qm_drop_amount     qm     16   1 for a rejected beat, the snapshot for a recheck
+qm_status_valid    qm     1    a beat commits with qm_status_code
+qm_status_code     qm     3
+qm_free_count      qm     16   free entries held by qm
+qm_idle            qm     1    no slot in flight and no descriptor queued
+aft_pop_valid      aft    1    live pop decided (also to jf_deq)
+aft_pop_queue      aft    14
+aft_stale_valid    aft    1
+aft_clamp_valid    aft    1
+aft_idle           aft    1    push FIFO empty and nothing in flight
+rcl_free_count     rcl    16   entries on the walker free list
+rcl_idle           rcl    1    no record pending and the walker idle
+deq_idle           deq    1    output FIFO empty and no pop in flight
+deq_balance        deq    20
+================== ====== ==== =====================================================
+
+5.5 Tree, tracker, rank engine and handoff
+------------------------------------------
+
+The tree operation interface is specified in doc/interface.rst section 13.1.
+The other signals are below.
+
+=================== ====== ==== ===================================================
+Signal              From   W    Meaning
+=================== ====== ==== ===================================================
+tree_op_raw_key     aft    16   key before the clamp, for the path compare
+tree_sp_mode        regs   1    policy is SP (regs_policy decoded at the top)
+tree_first_valid    tree   1    root entry 0 exists
+tree_first_entry    tree   47   root entry 0 (*A*)
+tree_first_young    tree   1    *A* was inserted in the previous cycle
+tree_second_valid   tree   1
+tree_second_entry   tree   47   *B*
+tree_count          tree   16   entries in the tree
+tree_empty          tree   1    no entry
+aft_enter_wkey      aft    32   clamped wide rank of the entry inserted now
+rank_base_w         rank   32   global window registers
+rank_high_w         rank   32
+rank_sp_rb          rank   232  eight 29-bit round bases, class 0 lowest
+rank_sp_rh          rank   232  eight 29-bit round highs
+rank_sp_empty       rank   8    n[k] is zero
+deq_grant           deq    1    a pop may be issued in this cycle
+aft_pop_index       aft    15   with aft_pop_valid and aft_pop_queue
+aft_pop_key         aft    16
+aft_pop_payload     aft    30   payload of the popped entry
+=================== ====== ==== ===================================================
+
+The clamp module computes, from a wide rank, the policy, the window registers
+and ``tree_empty``, the final 16-bit key, the raw 16-bit key, the clamp
+outcome and the clamped wide rank. In the compare the tree treats a LOW
+outcome as smaller and a HIGH outcome as larger than every entry (under SP,
+than every entry of the same class).
+
+6 Entry accounting
+==================
+
+Every store index is counted in exactly one place, which the bound checker of
+the second invariant sums to 32,768.
+
+=================================== =================================
+Place                               Counted by
+=================================== =================================
+never used, pop-filled free list,   ``qm_free_count``
+prefetch registers, taken walker
+indices not yet allocated
+queued descriptors                  ``qm_dbg_queued``
+popped and not yet freed            ``aft_dbg_inflight``
+awaiting the walker, walker free    ``rcl_dbg_held``
+list
+=================================== =================================

@@ -1,0 +1,2 @@
++define+JF_CFG_SMALL
+-f rtl/jf_pifo.f
