@@ -1,0 +1,228 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests, synthesis and layout
+# ============================================================================
+
+SHELL := /bin/bash
+
+BUILD          ?= build
+JOBS           ?= 2
+VERILATOR_JOBS ?= 2
+FLOW_HOME      ?= /opt/orfs/flow
+PLATFORM_DIR   ?= $(FLOW_HOME)/platforms/asap7
+
+TOP            := jf_pifo_top
+RTL_F_FULL     ?= rtl/jf_pifo.f
+RTL_F_SMALL    ?= rtl/jf_pifo_small.f
+SMALL_DEFINE   := JF_CFG_SMALL
+MACRO_DEFINE   := JF_ASAP7_MACROS
+LINT_WAIVERS   := rtl/lint_waivers.vlt
+KNOWN_FAILURES := dv/known_failures.txt
+
+RTL_SOURCES    := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F_FULL) $(RTL_F_SMALL)
+MACRO_MODELS   := $(wildcard rtl/lib/asap7/*.v)
+MACRO_NAMES    := $(basename $(notdir $(wildcard rtl/lib/asap7/fake*.v)))
+MACRO_LIBS     := $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Slang waivers sit in the Verilator waiver file as "// slang: <option>" lines
+SLANG_WAIVERS  := $(shell sed -n 's|^// slang: *||p' $(LINT_WAIVERS) 2>/dev/null)
+
+VERILATOR      ?= verilator
+SLANG          ?= slang
+YOSYS          ?= yosys
+STA            ?= sta
+
+# Flags for test builds, see dv/ram/rules.mk for a complete fragment
+VERILATOR_TEST_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) \
+                        --x-assign unique --x-initial unique
+
+.PHONY: all lint elab test synth pnr clean help
+.DELETE_ON_ERROR:
+
+all: lint elab test
+
+help:
+	@echo "make lint    Verilator -Wall and slang on both builds"
+	@echo "make elab    Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
+	@echo "make test    every self-checking test under dv/"
+	@echo "make synth   full-size synthesis and timing at the slow corner (long)"
+	@echo "make pnr     OpenROAD flow on the small build (long)"
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+# Three builds: full size and small with behavioral RAMs (what simulation
+# runs), and full size with RAMs tiled onto the ASAP7 macros (what synthesis
+# reads).
+LINT_BUILDS := full small full_macro
+
+lint_f_full         := $(RTL_F_FULL)
+lint_f_small        := $(RTL_F_SMALL)
+lint_f_full_macro   := $(RTL_F_FULL)
+lint_def_full       :=
+lint_def_small      := $(SMALL_DEFINE)
+lint_def_full_macro := $(MACRO_DEFINE)
+lint_src_full_macro := $(MACRO_MODELS)
+
+lint: $(foreach b,$(LINT_BUILDS),$(BUILD)/lint/$(b).verilator.ok $(BUILD)/lint/$(b).slang.ok)
+	@echo "lint: all builds clean"
+
+$(BUILD)/lint/%.verilator.ok: $(RTL_SOURCES) $(MACRO_MODELS) $(LINT_WAIVERS)
+	@mkdir -p $(@D)
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+	  $(addprefix +define+,$(lint_def_$*)) -f $(lint_f_$*) $(lint_src_$*) $(LINT_WAIVERS) \
+	  > $(@D)/$*.verilator.log 2>&1 || { cat $(@D)/$*.verilator.log; exit 1; }
+	@touch $@
+
+$(BUILD)/lint/%.slang.ok: $(RTL_SOURCES) $(MACRO_MODELS) $(LINT_WAIVERS)
+	@mkdir -p $(@D)
+	@echo "lint: slang $*"
+	@$(SLANG) --quiet --error-limit 50 -Wextra -Werror $(SLANG_WAIVERS) --top $(TOP) \
+	  $(addprefix -D ,$(lint_def_$*)) -f $(lint_f_$*) $(lint_src_$*) \
+	  > $(@D)/$*.slang.log 2>&1 || { cat $(@D)/$*.slang.log; exit 1; }
+	@touch $@
+
+# ============================================================================
+# Elaboration
+# ============================================================================
+
+# The full build is elaborated with its RAMs tiled onto the macros, which are
+# read from their liberty files as black boxes, so arrays above 4,096 bits
+# never turn into flip-flops here. The small build keeps behavioral RAMs,
+# which stay memory cells. Any latch cell fails the run, and check -assert
+# fails it on a combinational loop, an undriven or a multiply driven net. The
+# log must also show the check pass itself, so a script cut short fails.
+ELAB_BUILDS := full small
+
+elab_f_full    := $(RTL_F_FULL)
+elab_f_small   := $(RTL_F_SMALL)
+elab_def_full  := $(MACRO_DEFINE)
+elab_def_small := $(SMALL_DEFINE)
+elab_lib_full  := $(MACRO_LIBS)
+
+elab_script = \
+  $(if $(elab_lib_$(1)),read_liberty -lib $(elab_lib_$(1));) \
+  read_slang --top $(TOP) $(addprefix -D ,$(elab_def_$(1))) -f $(elab_f_$(1)); \
+  hierarchy -check -top $(TOP); \
+  proc; \
+  flatten; \
+  opt_clean; \
+  tee -q -o $(BUILD)/elab/$(1).stat stat; \
+  tee -q -o $(BUILD)/elab/$(1).latches dump t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  check -assert
+
+elab: $(foreach b,$(ELAB_BUILDS),$(BUILD)/elab/$(b).ok)
+	@echo "elab: all builds clean"
+
+$(BUILD)/elab/%.ok: $(RTL_SOURCES)
+	@mkdir -p $(@D)
+	@echo "elab: yosys $*"
+	@$(YOSYS) -q -l $(@D)/$*.log -p '$(call elab_script,$*)' > /dev/null 2>&1 \
+	  || { grep -E -A8 '^ERROR|^Warning|error:' $(@D)/$*.log | head -60; \
+	       grep -h 'attribute .src' $(@D)/$*.latches 2>/dev/null | sed 's/^ */latch at /'; exit 1; }
+	@grep -q 'Found and reported 0 problems' $(@D)/$*.log \
+	  || { echo "elab: $* log has no clean check section"; exit 1; }
+	@touch $@
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+# Every dv/<dir>/rules.mk adds test names to TESTS and, for each name T, sets
+#   T_DEPS     files the test needs, built by rules in the same fragment
+#   T_CMD      one command, run from the repository root, that runs the test
+#   T_TIMEOUT  seconds before the run is killed (600 when unset)
+# Products go under $(BUILD)/<dir>/. A test passes when T_CMD exits with 0,
+# prints a line starting with PASS and none starting with FAIL. A build
+# failure, a crash or a time-out fails it. A name listed in
+# dv/known_failures.txt (name, then the reason) is run and reported as XFAIL,
+# or as XPASS, which fails the run, once it passes. The last line of make test
+# counts the results, and the target fails when a test failed or none ran.
+TESTS :=
+-include $(wildcard dv/*/rules.mk)
+
+RESULTS := $(BUILD)/results
+
+define test_rule
+$(RESULTS)/$(1).result: $$($(1)_DEPS)
+	@mkdir -p $(RESULTS)
+	@status=0; \
+	timeout -k 10 $$(or $$($(1)_TIMEOUT),600) $$($(1)_CMD) > $(RESULTS)/$(1).log 2>&1 || status=$$$$?; \
+	if [ $$$$status -eq 0 ] && grep -q '^PASS' $(RESULTS)/$(1).log \
+	    && ! grep -q '^FAIL' $(RESULTS)/$(1).log; then \
+	  verdict=PASS; else verdict=FAIL; fi; \
+	if grep -q '^$(1)[[:space:]]' $(KNOWN_FAILURES) 2>/dev/null; then \
+	  if [ $$$$verdict = PASS ]; then verdict=XPASS; else verdict=XFAIL; fi; fi; \
+	echo $$$$verdict > $$@; \
+	echo "$$$$verdict $(1)"; \
+	if [ $$$$verdict = FAIL ] || [ $$$$verdict = XPASS ]; then \
+	  echo "  exit status $$$$status, last lines of $(RESULTS)/$(1).log:"; \
+	  tail -n 15 $(RESULTS)/$(1).log | sed 's/^/  | /'; fi
+endef
+$(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
+
+.PHONY: test-run
+test-run: $(foreach t,$(TESTS),$(RESULTS)/$(t).result)
+
+test:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target test-run || true
+	@passed=0; failed=0; xfail=0; \
+	for t in $(TESTS); do \
+	  if [ -f $(RESULTS)/$$t.result ]; then verdict=$$(cat $(RESULTS)/$$t.result); \
+	  elif grep -q "^$$t[[:space:]]" $(KNOWN_FAILURES) 2>/dev/null; then \
+	    verdict=XFAIL; echo "XFAIL $$t (no result)"; \
+	  else verdict=FAIL; echo "FAIL $$t (no result: the build or the run above failed)"; fi; \
+	  case $$verdict in \
+	    PASS) passed=$$((passed + 1));; \
+	    XFAIL) xfail=$$((xfail + 1));; \
+	    *) failed=$$((failed + 1));; \
+	  esac; \
+	done; \
+	[ $$((passed + failed + xfail)) -gt 0 ] || echo "make test: no test ran"; \
+	echo "$$xfail known failures run"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$((passed + xfail)) -gt 0 ]
+
+# ============================================================================
+# Synthesis and timing, full size
+# ============================================================================
+
+SYNTH_DIR := $(BUILD)/synth
+
+synth: $(SYNTH_DIR)/timing.rpt
+
+$(SYNTH_DIR)/$(TOP).v: $(RTL_SOURCES) syn/synth.tcl
+	@mkdir -p $(@D)
+	@echo "synth: yosys, log in $(SYNTH_DIR)/synth.log"
+	@TMPDIR=/tmp TERM=xterm TOP=$(TOP) RTL_F=$(RTL_F_FULL) DEFINES="$(MACRO_DEFINE)" \
+	  MACRO_LIBS="$(MACRO_LIBS)" PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(SYNTH_DIR) \
+	  $(YOSYS) -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl > /dev/null
+	@grep -A40 'design hierarchy' $(SYNTH_DIR)/synth.log | grep -E 'cells|area' | tail -2
+
+$(SYNTH_DIR)/timing.rpt: $(SYNTH_DIR)/$(TOP).v syn/sta.tcl syn/jf_pifo.sdc
+	@echo "synth: OpenSTA at the slow corner"
+	@TOP=$(TOP) NETLIST=$(SYNTH_DIR)/$(TOP).v SDC=syn/jf_pifo.sdc MACRO_LIBS="$(MACRO_LIBS)" \
+	  PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(SYNTH_DIR) \
+	  $(STA) -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
+	  || { tail -30 $(SYNTH_DIR)/sta.log; exit 1; }
+	@cat $(SYNTH_DIR)/summary.rpt
+
+# ============================================================================
+# Layout, small build
+# ============================================================================
+
+PNR_DIR := $(BUILD)/pnr
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(PNR_DIR)) REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL))
+	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(PNR_DIR)) REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL)) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl
+
+clean:
+	rm -rf $(BUILD)
