@@ -124,7 +124,8 @@ reserved    39:33   zero
 The status codes are listed below in the order in which they are checked.
 The first code whose condition holds at the commit is returned. Only ACCEPT
 stores the descriptor. Every other status drops it and increments the drop
-counter of the queue when the queue number is below 16,384.
+counter of the queue when the queue number addresses one of the block's
+queues.
 
 ==== ============ ==========================================================
 Code Name         Condition

@@ -245,7 +245,7 @@ qm_qop_rdata       qm     32   register value read or after the write
 qm_drop_valid      qm     1    drop counter update
 qm_drop_queue      qm     14
 qm_drop_amount     qm     16   1 for a rejected beat, the snapshot for a recheck
-qm_status_valid    qm     1    a beat commits with qm_status_code
+qm_status_valid    qm     1    a beat (never a recheck) commits with qm_status_code
 qm_status_code     qm     3
 qm_free_count      qm     16   free entries held by qm
 qm_idle            qm     1    no slot in flight and no descriptor queued
