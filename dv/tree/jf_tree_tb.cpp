@@ -1,0 +1,858 @@
+// ============================================================================
+// jf_tree_tb.cpp : PIFO tree testbench against an ideal PIFO
+// ============================================================================
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vjf_tree.h"
+#include "jf_tree_model.h"
+#include "verilated.h"
+
+// ============================================================================
+// Random numbers
+// ============================================================================
+
+class Random {
+ public:
+  void seed(uint64_t value) { state_ = value * 0x9E3779B97F4A7C15ull + 1; }
+
+  uint64_t next() {
+    uint64_t z = (state_ += 0x9E3779B97F4A7C15ull);
+    z          = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+    z          = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+    return z ^ (z >> 31);
+  }
+
+  uint64_t below(uint64_t bound) { return bound == 0 ? 0 : next() % bound; }
+  int64_t range(int64_t low, int64_t high) { return low + static_cast<int64_t>(below(high - low + 1)); }
+  bool chance(double probability) { return (next() >> 11) * (1.0 / 9007199254740992.0) < probability; }
+
+ private:
+  uint64_t state_ = 1;
+};
+
+// ============================================================================
+// Stimulus types
+// ============================================================================
+
+enum class KeyStyle { kUniform, kNearMin, kNewMin, kAboveMax, kEdge, kMixed };
+
+struct Offer {
+  int kind = kOpNone;
+  TreeEntry entry;
+  uint16_t raw_key = 0;
+  int clamp        = kClampNone;
+};
+
+struct ClampMix {
+  double low  = 0.05;
+  double high = 0.05;
+};
+
+static const char *kind_name(int kind) {
+  switch (kind) {
+    case kOpPush: return "PUSH";
+    case kOpPop: return "POP";
+    case kOpReplace: return "REPLACE";
+    default: return "NONE";
+  }
+}
+
+static const char *clamp_name(int clamp) {
+  switch (clamp) {
+    case kClampLow: return "LOW";
+    case kClampHigh: return "HIGH";
+    default: return "NONE";
+  }
+}
+
+static std::string format_entry(uint64_t bits) {
+  char text[96];
+  std::snprintf(text, sizeof text, "{key 0x%04x q %u g %u i %u}", entry_key(bits),
+                static_cast<unsigned>((bits >> kQueueLsb) & field_mask(kQueueBits)),
+                static_cast<unsigned>((bits >> kGenLsb) & field_mask(kGenBits)), entry_index(bits));
+  return text;
+}
+
+// ============================================================================
+// Bench
+// ============================================================================
+
+class TreeBench {
+ public:
+  TreeBench(VerilatedContext *context, Vjf_tree *top) : context_(context), top_(top) {}
+
+  // Stream control
+  // --------------------------------------------------------------------------
+
+  void start(const std::string &name, uint64_t seed, bool sp_mode) {
+    name_     = name;
+    seed_     = seed;
+    sp_mode_  = sp_mode;
+    failed_   = false;
+    offered_  = 0;
+    accepted_ = 0;
+    history_.clear();
+    random_.seed(seed);
+    cursor_ = (int64_t{1} << 32) + static_cast<int64_t>(random_.below(65536));
+    for (int klass = 0; klass < 8; klass++) {
+      class_cursor_[klass] = (int64_t{1} << 30) + static_cast<int64_t>(random_.below(8192));
+    }
+    occupancy_cap_ = kCapacity;
+    near_span_     = 16;
+    class_first_   = 0;
+    class_count_   = 8;
+    clamp_mix_     = ClampMix();
+    reset(4);
+  }
+
+  void reset(int cycles) {
+    top_->clk           = 0;
+    top_->rst_n         = 0;
+    top_->tree_op_valid = 0;
+    top_->tree_sp_mode  = sp_mode_;
+    top_->eval();
+    for (int i = 0; i < cycles; i++) {
+      tick();
+      cycle_++;
+    }
+    top_->rst_n = 1;
+    top_->eval();
+    model_.clear();
+    free_index_.clear();
+    for (uint32_t index = 0; index < (1u << kIndexBits); index++) free_index_.push_back(index);
+    have_candidate_ = false;
+    note("reset");
+  }
+
+  bool ok() const { return !failed_; }
+  bool sp_mode() const { return sp_mode_; }
+  size_t size() const { return model_.size(); }
+  uint64_t now() const { return cycle_; }
+  uint64_t offered() const { return offered_; }
+  uint64_t accepted() const { return accepted_; }
+  Random &random() { return random_; }
+  const IdealPifo &model() const { return model_; }
+
+  void set_cursor(int64_t low16) { cursor_ = (int64_t{1} << 32) + low16; }
+  void set_class_cursor(int klass, int64_t round) { class_cursor_[klass] = (int64_t{1} << 30) + round; }
+  void set_occupancy_cap(int cap) { occupancy_cap_ = std::min(cap, kCapacity); }
+  void set_near_span(int64_t span) { near_span_ = span; }
+  void set_clamp_mix(const ClampMix &mix) { clamp_mix_ = mix; }
+  void set_classes(int first, int count) {
+    class_first_ = first;
+    class_count_ = count;
+  }
+
+  // Legal offers
+  // --------------------------------------------------------------------------
+
+  bool can_push() const { return static_cast<int>(model_.size()) < occupancy_cap_; }
+  bool can_pop() const { return model_.min_visible(cycle_) != nullptr; }
+
+  Offer push_offer(KeyStyle style) {
+    Offer offer;
+    offer.kind = kOpPush;
+    fill_entry(offer, style);
+    return offer;
+  }
+
+  Offer pop_offer() {
+    Offer offer;
+    offer.kind = kOpPop;
+    return offer;
+  }
+
+  Offer replace_offer(KeyStyle style) {
+    Offer offer;
+    offer.kind = kOpReplace;
+    fill_entry(offer, style);
+    return offer;
+  }
+
+  // One clock cycle
+  // --------------------------------------------------------------------------
+
+  // Drives the offer (or nothing), checks the outputs against the model and
+  // returns true when the tree accepted the offer.
+  bool cycle(const Offer *offer) {
+    const bool valid = offer != nullptr && offer->kind != kOpNone && !failed_;
+    const int kind   = valid ? offer->kind : kOpNone;
+    const bool takes = kind == kOpPop || kind == kOpReplace;
+    const bool puts  = kind == kOpPush || kind == kOpReplace;
+
+    // Don't-care inputs get random values so that the tree must ignore them.
+    top_->clk             = 0;
+    top_->tree_sp_mode    = sp_mode_;
+    top_->tree_op_valid   = valid;
+    top_->tree_op_kind    = valid ? kind : static_cast<int>(random_.below(4));
+    top_->tree_op_entry   = puts ? offer->entry.bits() : random_.next() & field_mask(kEntryBits);
+    top_->tree_op_raw_key = puts ? offer->raw_key : static_cast<uint16_t>(random_.next());
+    top_->tree_op_clamp   = puts ? offer->clamp : static_cast<int>(random_.below(3));
+    top_->eval();
+
+    char text[200];
+    std::snprintf(text, sizeof text, "cycle %" PRIu64 " count %zu %s%s %s raw 0x%04x clamp %s", cycle_,
+                  model_.size(), kind_name(kind), valid ? (top_->tree_op_ready ? "" : " (not ready)") : "",
+                  puts ? format_entry(offer->entry.bits()).c_str() : "", puts ? offer->raw_key : 0,
+                  puts ? clamp_name(offer->clamp) : "-");
+    current_ = text;
+
+    // Outputs against the state at the start of the cycle
+    const bool first_valid   = top_->tree_first_valid;
+    const uint64_t first     = top_->tree_first_entry;
+    const bool first_young   = top_->tree_first_young;
+    const bool second_valid  = top_->tree_second_valid;
+    const uint64_t second    = top_->tree_second_entry;
+    check_state(first_valid, first, first_young, second_valid, second);
+
+    const bool issued = valid && top_->tree_op_ready;
+    if (valid) offered_++;
+    if (issued) accepted_++;
+
+    if (issued && takes && !failed_) check_pop(first_young, first, second);
+    if (issued && puts && !failed_) insert(*offer);
+
+    // Look-ahead candidate of the tracker for the next cycle
+    if (issued && takes && !first_young) {
+      have_candidate_ = second_valid;
+      candidate_      = second;
+    } else {
+      have_candidate_ = first_valid;
+      candidate_      = first;
+    }
+
+    note(issued && takes ? current_ + " took " + format_entry(last_taken_) : current_);
+
+    tick();
+    cycle_++;
+    return issued;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles && ok(); i++) cycle(nullptr);
+  }
+
+  // Offers pops until the tree is empty, then checks the empty state.
+  void drain() {
+    uint64_t guard = 0;
+    while (ok() && !model_.empty()) {
+      if (!can_pop()) {
+        cycle(nullptr);
+      } else {
+        Offer offer = pop_offer();
+        while (ok() && !cycle(&offer)) {
+          if (++guard > 64 * kCapacity + 1000) break;
+        }
+      }
+      if (++guard > 64 * kCapacity + 1000) {
+        fail("drain progress", "the tree accepts ops and empties", "the drain made no progress");
+        return;
+      }
+    }
+    idle(3);
+  }
+
+  // Pushes until the tree holds target entries.
+  void fill(int target, KeyStyle style) {
+    uint64_t guard = 0;
+    while (ok() && static_cast<int>(model_.size()) < target) {
+      Offer offer = push_offer(style);
+      while (ok() && !cycle(&offer)) {
+        if (++guard > 16 * kCapacity + 1000) break;
+      }
+      if (++guard > 16 * kCapacity + 1000) {
+        fail("fill progress", "the tree accepts pushes", "the fill made no progress");
+        return;
+      }
+    }
+  }
+
+  void fail(const char *check, const std::string &expected, const std::string &seen) {
+    if (failed_) return;
+    failed_ = true;
+    failures_++;
+    std::printf("FAIL stream %s seed %" PRIu64 " cycle %" PRIu64 " (%s build): %s\n", name_.c_str(), seed_,
+                cycle_, kBuildName, check);
+    std::printf("  expected: %s\n", expected.c_str());
+    std::printf("  seen:     %s\n", seen.c_str());
+    std::printf("  stimulus, most recent last:\n");
+    for (const std::string &line : history_) std::printf("    %s\n", line.c_str());
+    std::printf("    %s  <- checked here\n", current_.c_str());
+  }
+
+  int failures() const { return failures_; }
+
+ private:
+  // Clock
+  // --------------------------------------------------------------------------
+
+  void tick() {
+    context_->timeInc(1);
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk = 0;
+    top_->eval();
+  }
+
+  void note(const std::string &line) {
+    history_.push_back(line);
+    if (history_.size() > 10) history_.pop_front();
+    current_.clear();
+  }
+
+  // Keys
+  // --------------------------------------------------------------------------
+
+  int64_t distance() {
+    if (random_.chance(0.7)) return random_.range(1, 16);
+    if (random_.chance(0.65)) return random_.range(17, 4096);
+    return random_.range(4097, 1 << 20);
+  }
+
+  KeyStyle resolve(KeyStyle style) {
+    if (style != KeyStyle::kMixed) return style;
+    const uint64_t draw = random_.below(100);
+    if (draw < 35) return KeyStyle::kUniform;
+    if (draw < 55) return KeyStyle::kNearMin;
+    if (draw < 70) return KeyStyle::kNewMin;
+    if (draw < 85) return KeyStyle::kAboveMax;
+    return KeyStyle::kEdge;
+  }
+
+  // Picks a value in [low, high] next to the live range [min, max].
+  int64_t pick(KeyStyle style, int64_t low, int64_t high, int64_t min, int64_t max) {
+    switch (resolve(style)) {
+      case KeyStyle::kNearMin: return std::min(high, min + random_.range(0, near_span_));
+      case KeyStyle::kNewMin: return std::max(low, min - random_.range(1, 4));
+      case KeyStyle::kAboveMax: return std::min(high, max + random_.range(1, 16));
+      case KeyStyle::kEdge: {
+        const int64_t edges[6] = {low, low + 1, high - 1, high, min, max};
+        return std::min(high, std::max(low, edges[random_.below(6)]));
+      }
+      default: return random_.range(low, high);
+    }
+  }
+
+  // Draws a stored value inside [low, high] or a clamp outcome at its edge.
+  void draw_clamped(KeyStyle style, int64_t low, int64_t high, int64_t min, int64_t max, int64_t &stored,
+                    int64_t &raw, int &clamp) {
+    const double draw = static_cast<double>(random_.below(1000000)) / 1e6;
+    if (draw < clamp_mix_.low) {
+      clamp  = kClampLow;
+      stored = low;
+      raw    = low - distance();
+    } else if (draw < clamp_mix_.low + clamp_mix_.high) {
+      clamp  = kClampHigh;
+      stored = high;
+      raw    = high + distance();
+    } else {
+      clamp  = kClampNone;
+      stored = pick(style, low, high, min, max);
+      raw    = stored;
+    }
+  }
+
+  void fill_entry(Offer &offer, KeyStyle style) {
+    TreeEntry &entry = offer.entry;
+    const size_t slot = free_index_.size() - 1 - random_.below(std::min<size_t>(free_index_.size(), 64));
+    std::swap(free_index_[slot], free_index_.back());
+    entry.index = free_index_.back();
+    entry.queue = static_cast<uint32_t>(random_.below(uint64_t{1} << kQueueBits));
+    entry.gen   = static_cast<uint32_t>(random_.below(4));
+
+    int64_t stored = 0;
+    int64_t raw    = 0;
+    int clamp      = kClampNone;
+    if (!sp_mode_) {
+      if (model_.empty()) {
+        stored = cursor_ + (random_.chance(0.2) ? static_cast<int64_t>(random_.below(65536)) : random_.range(0, 64));
+        raw    = stored;
+      } else {
+        const int64_t min = model_.min_order();
+        const int64_t max = model_.max_order();
+        draw_clamped(style, max - kWindowSpan, min + kWindowSpan, min, max, stored, raw, clamp);
+      }
+      entry.order = stored;
+      entry.key   = static_cast<uint16_t>(stored);
+      offer.raw_key = static_cast<uint16_t>(raw);
+    } else {
+      const int klass  = class_first_ + static_cast<int>(random_.below(class_count_));
+      int64_t min      = 0;
+      int64_t max      = 0;
+      if (!model_.class_range(klass, min, max)) {
+        stored = class_cursor_[klass] + random_.range(0, 8);
+        raw    = stored;
+      } else {
+        draw_clamped(style, max - kSpSpan, min + kSpSpan, min, max, stored, raw, clamp);
+      }
+      const uint16_t class_bits = static_cast<uint16_t>(klass << kRoundBits);
+      entry.order   = (int64_t{klass} << kClassShift) + stored;
+      entry.key     = class_bits | static_cast<uint16_t>(stored & 0x1FFF);
+      offer.raw_key = class_bits | static_cast<uint16_t>(raw & 0x1FFF);
+    }
+    offer.clamp = clamp;
+  }
+
+  // Checks
+  // --------------------------------------------------------------------------
+
+  bool known_entry(const char *what, uint64_t bits) {
+    const uint32_t index = entry_index(bits);
+    if (!model_.contains(index)) {
+      fail(what, "an entry held by the tree", format_entry(bits) + ", never pushed or already taken");
+      return false;
+    }
+    if (model_.lookup(index).bits() != bits) {
+      fail(what, format_entry(model_.lookup(index).bits()), format_entry(bits) + ", fields differ");
+      return false;
+    }
+    return true;
+  }
+
+  void check_state(bool first_valid, uint64_t first, bool first_young, bool second_valid, uint64_t second) {
+    if (failed_) return;
+    const size_t size = model_.size();
+    char expected[96];
+    char seen[96];
+
+    if (top_->tree_count != size || top_->tree_empty != (size == 0)) {
+      std::snprintf(expected, sizeof expected, "tree_count %zu tree_empty %d", size, size == 0);
+      std::snprintf(seen, sizeof seen, "tree_count %u tree_empty %u", static_cast<unsigned>(top_->tree_count),
+                    static_cast<unsigned>(top_->tree_empty));
+      fail("entry count", expected, seen);
+      return;
+    }
+    if (first_valid != (size >= 1) || second_valid != (size >= 2)) {
+      std::snprintf(expected, sizeof expected, "first_valid %d second_valid %d", size >= 1, size >= 2);
+      std::snprintf(seen, sizeof seen, "first_valid %d second_valid %d", first_valid, second_valid);
+      fail("first and second valid", expected, seen);
+      return;
+    }
+    if (size == 0) return;
+
+    const TreeEntry *head = model_.first();
+    if (!known_entry("tree_first_entry", first)) return;
+    const TreeEntry &shown = model_.lookup(entry_index(first));
+    if (shown.order != head->order) {
+      fail("tree_first_entry is not the smallest entry", format_entry(head->bits()), format_entry(first));
+      return;
+    }
+    if (first_young != IdealPifo::young(shown, cycle_)) {
+      std::snprintf(expected, sizeof expected, "tree_first_young %d", IdealPifo::young(shown, cycle_));
+      std::snprintf(seen, sizeof seen, "tree_first_young %d", first_young);
+      fail("young flag of the first entry", expected, seen);
+      return;
+    }
+    if (size < 2) return;
+
+    const TreeEntry *next = model_.second();
+    if (!known_entry("tree_second_entry", second)) return;
+    if (entry_index(second) == entry_index(first)) {
+      fail("tree_second_entry repeats the first entry", format_entry(next->bits()), format_entry(second));
+      return;
+    }
+    if (model_.lookup(entry_index(second)).order != next->order) {
+      fail("tree_second_entry is not the second smallest entry", format_entry(next->bits()),
+           format_entry(second));
+    }
+  }
+
+  void check_pop(bool first_young, uint64_t first, uint64_t second) {
+    const uint64_t taken = top_->tree_pop_entry;
+    last_taken_          = taken;
+
+    const uint64_t by_rule = first_young ? second : first;
+    if (taken != by_rule) {
+      fail("tree_pop_entry differs from (first young ? second : first)", format_entry(by_rule),
+           format_entry(taken));
+      return;
+    }
+    if (!have_candidate_) {
+      fail("pop with no look-ahead candidate", "a valid candidate in the previous cycle", "none");
+      return;
+    }
+    if (taken != candidate_) {
+      fail("tree_pop_entry differs from the look-ahead candidate of the previous cycle",
+           format_entry(candidate_), format_entry(taken));
+      return;
+    }
+    if (!known_entry("tree_pop_entry", taken)) return;
+
+    const TreeEntry &entry  = model_.lookup(entry_index(taken));
+    const TreeEntry *best   = model_.min_visible(cycle_);
+    if (!IdealPifo::visible(entry, cycle_)) {
+      fail("pop took a young entry", format_entry(best->bits()), format_entry(taken) + " inserted in the previous cycle");
+      return;
+    }
+    if (entry.order != best->order || compare_keys(entry.key, best->key, sp_mode_) != 0) {
+      fail("pop did not take the minimum visible key", format_entry(best->bits()), format_entry(taken));
+      return;
+    }
+
+    if (sp_mode_) {
+      class_cursor_[entry.order >> kClassShift] = entry.order & field_mask(kClassShift);
+    } else {
+      cursor_ = entry.order;
+    }
+    free_index_.push_back(entry.index);
+    model_.remove(entry.index);
+  }
+
+  void insert(const Offer &offer) {
+    TreeEntry entry = offer.entry;
+    entry.cycle     = cycle_;
+    const auto slot = std::find(free_index_.rbegin(), free_index_.rend(), entry.index);
+    std::swap(*slot, free_index_.back());
+    free_index_.pop_back();
+    model_.insert(entry);
+
+    // The stimulus itself must keep every live key inside one window.
+    if (!sp_mode_) {
+      const int64_t span = model_.max_order() - model_.min_order();
+      if (span > kWindowSpan) {
+        fail("testbench window", "a key span of 32767 or less", std::to_string(span));
+      }
+    } else {
+      int64_t min = 0;
+      int64_t max = 0;
+      model_.class_range(static_cast<int>(entry.order >> kClassShift), min, max);
+      if (max - min > kSpSpan) fail("testbench class window", "a round span of 4095 or less", std::to_string(max - min));
+    }
+  }
+
+  // State
+  // --------------------------------------------------------------------------
+
+  VerilatedContext *context_;
+  Vjf_tree *top_;
+  IdealPifo model_;
+  Random random_;
+
+  std::string name_;
+  uint64_t seed_ = 0;
+  bool sp_mode_  = false;
+  bool failed_   = false;
+  int failures_  = 0;
+  uint64_t cycle_ = 0;
+
+  std::vector<uint32_t> free_index_;
+  std::deque<std::string> history_;
+  std::string current_;
+
+  bool have_candidate_  = false;
+  uint64_t candidate_   = 0;
+  uint64_t last_taken_  = 0;
+
+  int64_t cursor_ = 0;
+  int64_t class_cursor_[8] = {};
+  int class_first_         = 0;
+  int class_count_         = 8;
+  int occupancy_cap_       = kCapacity;
+  int64_t near_span_       = 16;
+  ClampMix clamp_mix_;
+
+  uint64_t offered_  = 0;
+  uint64_t accepted_ = 0;
+};
+
+// ============================================================================
+// Streams
+// ============================================================================
+
+struct Totals {
+  uint64_t offered  = 0;
+  uint64_t accepted = 0;
+  void add(const TreeBench &bench) {
+    offered += bench.offered();
+    accepted += bench.accepted();
+  }
+  double rate() const { return offered == 0 ? 0.0 : static_cast<double>(accepted) / offered; }
+};
+
+static int scaled(int full, int small) {
+#ifdef JF_CFG_SMALL
+  (void)full;
+  return small;
+#else
+  (void)small;
+  return full;
+#endif
+}
+
+static void report(const TreeBench &bench, const char *name, uint64_t seed, uint64_t start) {
+  std::printf("stream %-14s seed %3" PRIu64 " cycles %8" PRIu64 " offered %8" PRIu64 " accepted %8" PRIu64
+              " %s\n",
+              name, seed, bench.now() - start, bench.offered(), bench.accepted(), bench.ok() ? "ok" : "FAILED");
+}
+
+// Random mix of push, pop and replace in segments of varying weights and
+// occupancy caps. With idle_share zero an op is offered in every cycle.
+static void random_stream(TreeBench &bench, const char *name, uint64_t seed, bool sp_mode, int cycles,
+                          double idle_share, double redraw_share, int reset_every, Totals *totals) {
+  bench.start(name, seed, sp_mode);
+  const uint64_t start = bench.now();
+  Random &random       = bench.random();
+  static const int caps[] = {2, 8, 64, 600, 5000, kCapacity};
+
+  int left   = 0;
+  int weight[3] = {1, 1, 1};
+  KeyStyle style = KeyStyle::kMixed;
+  bool holding = false;
+  Offer offer;
+  int until_reset = reset_every > 0 ? static_cast<int>(random.range(reset_every / 4, reset_every)) : -1;
+
+  for (int i = 0; i < cycles && bench.ok(); i++) {
+    if (left-- <= 0) {
+      left = static_cast<int>(random.range(100, 2500));
+      for (int &w : weight) w = static_cast<int>(random.range(0, 10));
+      weight[random.below(3)] += 2;
+      bench.set_occupancy_cap(caps[random.below(sizeof caps / sizeof caps[0])]);
+      style = static_cast<KeyStyle>(random.below(6));
+      bench.set_near_span(random.chance(0.5) ? 4 : 256);
+      ClampMix mix;
+      mix.low  = random.chance(0.3) ? 0.0 : 0.06;
+      mix.high = random.chance(0.3) ? 0.0 : 0.06;
+      bench.set_clamp_mix(mix);
+      if (sp_mode) {
+        const int count = static_cast<int>(random.range(1, 4));
+        bench.set_classes(static_cast<int>(random.range(0, 8 - count)), count);
+      }
+    }
+
+    if (until_reset >= 0 && until_reset-- == 0) {
+      bench.reset(static_cast<int>(random.range(1, 3)));
+      until_reset = static_cast<int>(random.range(reset_every / 4, reset_every));
+      holding     = false;
+      // First cycle after the reset carries a push.
+      offer = bench.push_offer(style);
+      bench.cycle(&offer);
+      continue;
+    }
+
+    if (!holding || random.chance(redraw_share)) {
+      holding = false;
+      if (!random.chance(idle_share)) {
+        const int push_w    = bench.can_push() ? weight[0] : 0;
+        const int pop_w     = bench.can_pop() ? weight[1] : 0;
+        const int replace_w = bench.can_pop() ? weight[2] : 0;
+        const int total     = push_w + pop_w + replace_w;
+        if (total > 0) {
+          const int draw = static_cast<int>(random.below(total));
+          if (draw < push_w) {
+            offer = bench.push_offer(style);
+          } else if (draw < push_w + pop_w) {
+            offer = bench.pop_offer();
+          } else {
+            offer = bench.replace_offer(style);
+          }
+          holding = true;
+        } else if (bench.can_push()) {
+          offer   = bench.push_offer(style);
+          holding = true;
+        } else if (bench.can_pop()) {
+          offer   = bench.pop_offer();
+          holding = true;
+        }
+      }
+    }
+    if (bench.cycle(holding ? &offer : nullptr)) holding = false;
+  }
+  bench.drain();
+  if (totals != nullptr) totals->add(bench);
+  report(bench, name, seed, start);
+}
+
+// Keys at the window edges and clamps, with the base carried across the 2^16
+// wrap many times.
+static void wrap_stream(TreeBench &bench, uint64_t seed, bool sp_mode, int cycles) {
+  const char *name = sp_mode ? "sp_wrap" : "wrap";
+  bench.start(name, seed, sp_mode);
+  const uint64_t start = bench.now();
+  Random &random       = bench.random();
+  bench.set_cursor(65536 - 700);
+  for (int klass = 0; klass < 8; klass++) bench.set_class_cursor(klass, 8192 - 300);
+  bench.set_classes(0, sp_mode ? 3 : 1);
+  bench.set_clamp_mix({0.12, 0.12});
+  bench.set_occupancy_cap(scaled(48, kCapacity));
+
+  uint64_t crossings = 0;
+  int last_field[8];
+  std::fill(last_field, last_field + 8, -1);
+  for (int i = 0; i < cycles && bench.ok(); i++) {
+    Offer offer;
+    const uint64_t draw = random.below(100);
+    if (bench.can_pop() && (draw < 35 || !bench.can_push())) {
+      offer = draw < 15 ? bench.pop_offer() : bench.replace_offer(KeyStyle::kEdge);
+    } else if (bench.can_push()) {
+      offer = bench.push_offer(random.chance(0.7) ? KeyStyle::kEdge : KeyStyle::kMixed);
+    }
+    const TreeEntry *best = bench.model().min_visible(bench.now());
+    const uint16_t key    = best != nullptr ? best->key : 0;
+    const bool took       = bench.cycle(offer.kind != kOpNone ? &offer : nullptr) &&
+                      (offer.kind == kOpPop || offer.kind == kOpReplace);
+
+    // A pop key in the lowest quarter after one in the highest is a crossing.
+    if (took) {
+      const int klass = sp_mode ? key >> kRoundBits : 0;
+      const int field = sp_mode ? key & 0x1FFF : key;
+      const int top   = sp_mode ? 0x2000 : 0x10000;
+      if (last_field[klass] >= top - top / 4 && field < top / 4) crossings++;
+      last_field[klass] = field;
+    }
+  }
+  bench.drain();
+  report(bench, name, seed, start);
+  std::printf("  %s: %" PRIu64 " pops crossed the key wrap\n", name, crossings);
+  if (bench.ok() && crossings < 3) {
+    bench.fail("wrap coverage", "at least 3 crossings of the key wrap", std::to_string(crossings));
+  }
+}
+
+// Fills the tree to capacity, replaces at capacity, then drains it.
+static void fill_drain_stream(TreeBench &bench, const char *name, uint64_t seed, bool sp_mode, KeyStyle style) {
+  bench.start(name, seed, sp_mode);
+  const uint64_t start = bench.now();
+  bench.set_clamp_mix({0.02, 0.02});
+  bench.set_near_span(2000);
+  if (sp_mode) bench.set_classes(0, 8);
+  for (int round = 0; round < scaled(1, 200) && bench.ok(); round++) {
+    bench.fill(kCapacity, style);
+    for (int i = 0; i < scaled(300, 20) && bench.ok(); i++) {
+      Offer offer = bench.replace_offer(style);
+      bench.cycle(&offer);
+    }
+    bench.drain();
+  }
+  report(bench, name, seed, start);
+}
+
+// Keeps the tree within a few entries of capacity with keys at the minimum,
+// so pushes follow the path that the last pop or replace refilled.
+static void near_full_stream(TreeBench &bench, uint64_t seed, int cycles) {
+  bench.start("near_full", seed, false);
+  const uint64_t start = bench.now();
+  Random &random       = bench.random();
+  bench.set_clamp_mix({0.03, 0.03});
+  bench.set_near_span(1000);
+  bench.fill(kCapacity, KeyStyle::kNearMin);
+  bench.set_near_span(3);
+  const int slack = scaled(8, 3);
+  bool holding    = false;
+  Offer offer;
+  for (int i = 0; i < cycles && bench.ok(); i++) {
+    if (!holding) {
+      const uint64_t draw = random.below(100);
+      const bool low      = static_cast<int>(bench.size()) < kCapacity - slack;
+      if (bench.can_push() && (low || draw < 40)) {
+        offer = bench.push_offer(random.chance(0.6) ? KeyStyle::kNewMin : KeyStyle::kNearMin);
+      } else if (draw < 70) {
+        offer = bench.replace_offer(random.chance(0.5) ? KeyStyle::kNearMin : KeyStyle::kAboveMax);
+      } else {
+        offer = bench.pop_offer();
+      }
+      holding = true;
+      if ((offer.kind != kOpPush) && !bench.can_pop()) holding = false;
+    }
+    if (bench.cycle(holding ? &offer : nullptr)) holding = false;
+  }
+  bench.drain();
+  report(bench, "near_full", seed, start);
+}
+
+// Minima coming up one path: on a tree one entry short of capacity every
+// push of a new minimum follows the hole that the last pop left, and every
+// pop takes the minimum pushed two ops earlier from the same path.
+static void same_path_stream(TreeBench &bench, uint64_t seed, int cycles, Totals *push_pop, Totals *replace) {
+  bench.start("same_path", seed, false);
+  const uint64_t start = bench.now();
+  bench.set_clamp_mix({0.0, 0.0});
+  bench.set_near_span(1000);
+  bench.fill(kCapacity, KeyStyle::kNearMin);
+  bench.idle(2);
+
+  // Push and pop alternation
+  Totals before;
+  before.offered  = bench.offered();
+  before.accepted = bench.accepted();
+  bool want_pop   = true;
+  for (int i = 0; i < cycles && bench.ok(); i++) {
+    Offer offer = want_pop ? bench.pop_offer() : bench.push_offer(KeyStyle::kNewMin);
+    if (want_pop && !bench.can_pop()) offer = bench.push_offer(KeyStyle::kNewMin);
+    if (bench.cycle(&offer)) want_pop = !want_pop;
+  }
+  push_pop->offered += bench.offered() - before.offered;
+  push_pop->accepted += bench.accepted() - before.accepted;
+
+  // Replace with a key just above the minimum
+  bench.set_near_span(2);
+  before.offered  = bench.offered();
+  before.accepted = bench.accepted();
+  for (int i = 0; i < cycles && bench.ok(); i++) {
+    Offer offer = bench.replace_offer(KeyStyle::kNearMin);
+    bench.cycle(&offer);
+  }
+  replace->offered += bench.offered() - before.offered;
+  replace->accepted += bench.accepted() - before.accepted;
+
+  bench.drain();
+  report(bench, "same_path", seed, start);
+}
+
+// ============================================================================
+// Main
+// ============================================================================
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto top = std::make_unique<Vjf_tree>(context.get());
+
+  uint64_t seed_base = 1;
+  for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed_base = std::strtoull(argv[i] + 6, nullptr, 0);
+  }
+
+  TreeBench bench(context.get(), top.get());
+  Totals random_rate;
+  Totals push_pop_rate;
+  Totals replace_rate;
+
+  // clang-format off
+  random_stream(bench, "random",        seed_base + 0,  false, scaled(60000, 60000), 0.0,  0.5, 0,    &random_rate);
+  random_stream(bench, "random",        seed_base + 1,  false, scaled(60000, 60000), 0.0,  0.5, 0,    &random_rate);
+  random_stream(bench, "random_gaps",   seed_base + 2,  false, scaled(30000, 30000), 0.25, 0.3, 0,    nullptr);
+  random_stream(bench, "reset",         seed_base + 3,  false, scaled(30000, 30000), 0.1,  0.5, 3000, nullptr);
+  wrap_stream(bench,                    seed_base + 4,  false, scaled(40000, 40000));
+  fill_drain_stream(bench, "fill_drain",      seed_base + 5, false, KeyStyle::kUniform);
+  fill_drain_stream(bench, "fill_ascending",  seed_base + 6, false, KeyStyle::kAboveMax);
+  fill_drain_stream(bench, "fill_descending", seed_base + 7, false, KeyStyle::kNewMin);
+  near_full_stream(bench,               seed_base + 8,  scaled(40000, 40000));
+  same_path_stream(bench,               seed_base + 9,  scaled(20000, 20000), &push_pop_rate, &replace_rate);
+  random_stream(bench, "sp_random",     seed_base + 10, true,  scaled(40000, 40000), 0.0,  0.5, 0,    nullptr);
+  random_stream(bench, "sp_reset",      seed_base + 11, true,  scaled(20000, 20000), 0.1,  0.5, 2500, nullptr);
+  wrap_stream(bench,                    seed_base + 12, true,  scaled(30000, 30000));
+  fill_drain_stream(bench, "sp_fill_drain",   seed_base + 13, true, KeyStyle::kMixed);
+  // clang-format on
+
+  std::printf("METRIC tree_%s_op_rate_random %.4f\n", kBuildName, random_rate.rate());
+  std::printf("METRIC tree_%s_op_rate_same_path_push_pop %.4f\n", kBuildName, push_pop_rate.rate());
+  std::printf("METRIC tree_%s_op_rate_same_path_replace %.4f\n", kBuildName, replace_rate.rate());
+
+  top->final();
+  if (bench.failures() != 0) {
+    std::printf("FAIL %d stream(s) failed\n", bench.failures());
+    return 1;
+  }
+  std::printf("PASS tree %s build\n", kBuildName);
+  return 0;
+}
