@@ -29,7 +29,7 @@ SLANG_WAIVERS  := $(shell sed -n 's|^// slang: *||p' $(LINT_WAIVERS) 2>/dev/null
 VERILATOR      ?= verilator
 SLANG          ?= slang
 YOSYS          ?= yosys
-STA            ?= sta
+OPENROAD       ?= openroad
 
 # Flags for test builds, see dv/ram/rules.mk for a complete fragment
 VERILATOR_TEST_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) \
@@ -71,7 +71,7 @@ $(BUILD)/lint/%.verilator.ok: $(RTL_SOURCES) $(MACRO_MODELS) $(LINT_WAIVERS)
 	@mkdir -p $(@D)
 	@echo "lint: verilator $*"
 	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
-	  $(addprefix +define+,$(lint_def_$*)) -f $(lint_f_$*) $(lint_src_$*) $(LINT_WAIVERS) \
+	  $(LINT_WAIVERS) $(addprefix +define+,$(lint_def_$*)) -f $(lint_f_$*) $(lint_src_$*) \
 	  > $(@D)/$*.verilator.log 2>&1 || { cat $(@D)/$*.verilator.log; exit 1; }
 	@touch $@
 
@@ -192,37 +192,44 @@ test:
 
 SYNTH_DIR := $(BUILD)/synth
 
+# Reports stay in place when the clock is missed, and the target fails
 synth: $(SYNTH_DIR)/timing.rpt
+	@cat $(SYNTH_DIR)/summary.rpt
+	@awk '/^Worst setup slack/ { found = 1; if ($$4 < 0) bad = 1 } \
+	  END { exit !(found && !bad) }' $(SYNTH_DIR)/summary.rpt \
+	  || { echo "synth: setup violated or no slack reported"; exit 1; }
 
 $(SYNTH_DIR)/$(TOP).v: $(RTL_SOURCES) syn/synth.tcl
 	@mkdir -p $(@D)
 	@echo "synth: yosys, log in $(SYNTH_DIR)/synth.log"
 	@TMPDIR=/tmp TERM=xterm TOP=$(TOP) RTL_F=$(RTL_F_FULL) DEFINES="$(MACRO_DEFINE)" \
-	  MACRO_LIBS="$(MACRO_LIBS)" PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(SYNTH_DIR) \
-	  $(YOSYS) -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl > /dev/null
-	@grep -A40 'design hierarchy' $(SYNTH_DIR)/synth.log | grep -E 'cells|area' | tail -2
+	  MACRO_LIBS="$(MACRO_LIBS)" FLOW_HOME=$(FLOW_HOME) PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(SYNTH_DIR) \
+	  $(YOSYS) -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl > /dev/null 2>&1 \
+	  || { grep -E -A8 '^ERROR|error:' $(SYNTH_DIR)/synth.log | head -40; exit 1; }
 
 $(SYNTH_DIR)/timing.rpt: $(SYNTH_DIR)/$(TOP).v syn/sta.tcl syn/jf_pifo.sdc
-	@echo "synth: OpenSTA at the slow corner"
+	@echo "synth: OpenSTA in OpenROAD at the slow corner, log in $(SYNTH_DIR)/sta.log"
 	@TOP=$(TOP) NETLIST=$(SYNTH_DIR)/$(TOP).v SDC=syn/jf_pifo.sdc MACRO_LIBS="$(MACRO_LIBS)" \
 	  PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(SYNTH_DIR) \
-	  $(STA) -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
+	  $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
 	  || { tail -30 $(SYNTH_DIR)/sta.log; exit 1; }
-	@cat $(SYNTH_DIR)/summary.rpt
 
 # ============================================================================
 # Layout, small build
 # ============================================================================
 
-PNR_DIR := $(BUILD)/pnr
+PNR_DIR  := $(BUILD)/pnr
+PNR_VARS := DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
+            REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL))
+PNR_REPORT := $(PNR_DIR)/reports/asap7/jf_pifo_small/base/jf_signoff.rpt
 
+# The flow pipes its tools through tee, so the verdict is read from the report
 pnr:
 	@mkdir -p $(PNR_DIR)
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(abspath $(PNR_DIR)) REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL))
-	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(abspath $(PNR_DIR)) REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL)) \
-	  run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl
+	@rm -f $(PNR_REPORT)
+	$(MAKE) -C $(FLOW_HOME) $(PNR_VARS) finish
+	$(MAKE) -C $(FLOW_HOME) $(PNR_VARS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl
+	@grep -qx PASS $(PNR_REPORT) || { echo "pnr: sign-off checks failed"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -3,6 +3,11 @@
 // lint_waivers.vlt : lint waivers for Verilator and slang
 // ============================================================================
 //
-// Every waiver names one rule and one file, with its reason on the line
-// above. Verilator reads this file as a configuration file, and the Makefile
+// Every waiver names one rule, with its reason on the line above. Verilator reads this file as a configuration file, and the Makefile
 // passes each "// slang: <option>" line to slang.
+
+// The shared include files are read inside every module body, and each
+// module uses only some of their localparams. Their names all start with JF_
+// and no unit declares such a name. Verilator loses the file of a header
+// read a second time, so the waiver matches the message, not the file.
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'JF_*"
