@@ -1,0 +1,189 @@
+// ============================================================================
+// jf_rank_tb.sv : rank engine and clamp harness for the C++ testbench
+// ============================================================================
+
+module jf_rank_tb (
+    clk,
+    rst_n,
+    regs_policy,
+    regs_wfq_shift,
+    qm_e0_valid,
+    qm_e0_queue,
+    qm_e0_len,
+    qm_e0_hrank,
+    qm_e0_time,
+    qm_e2_class,
+    qm_e2_cost,
+    qm_e2_budget,
+    qm_e4_valid,
+    qm_e4_commit,
+    qm_e4_head_pre,
+    rank_e4_wkey,
+    tree_op_valid,
+    tree_op_ready,
+    tree_op_kind,
+    op_fields,
+    enter_wkey,
+    tree_pop_entry,
+    tree_first_valid,
+    tree_first_entry,
+    tree_first_young,
+    tree_empty,
+    enter_key,
+    enter_raw_key,
+    enter_clamp,
+    enter_wkey_clamped,
+    rank_base_w,
+    rank_high_w,
+    rank_sp_rb,
+    rank_sp_rh,
+    rank_sp_empty,
+    rank_init_done,
+    probe_policy,
+    probe_wkey,
+    probe_tree_empty,
+    probe_base_w,
+    probe_high_w,
+    probe_sp_rb,
+    probe_sp_rh,
+    probe_sp_empty,
+    probe_key,
+    probe_raw_key,
+    probe_clamp,
+    probe_wkey_clamped
+);
+
+`include "jf_params.vh"
+`include "jf_defs.vh"
+
+  input  logic                        clk;
+  input  logic                        rst_n;
+  input  logic [     JF_POLICY_W-1:0] regs_policy;
+  input  logic [                 3:0] regs_wfq_shift;
+
+  // Enqueue pipeline
+  input  logic                        qm_e0_valid;
+  input  logic [     JF_QUEUE_AW-1:0] qm_e0_queue;
+  input  logic [        JF_LEN_W-1:0] qm_e0_len;
+  input  logic [      JF_HRANK_W-1:0] qm_e0_hrank;
+  input  logic [       JF_TIME_W-1:0] qm_e0_time;
+  input  logic [      JF_CLASS_W-1:0] qm_e2_class;
+  input  logic [       JF_COST_W-1:0] qm_e2_cost;
+  input  logic [     JF_BUDGET_W-1:0] qm_e2_budget;
+  input  logic                        qm_e4_valid;
+  input  logic                        qm_e4_commit;
+  input  logic                        qm_e4_head_pre;
+  output logic [       JF_WKEY_W-1:0] rank_e4_wkey;
+
+  // Tree operations, with the entering rank clamped as in the tracker
+  input  logic                        tree_op_valid;
+  input  logic                        tree_op_ready;
+  input  logic [         JF_OP_W-1:0] tree_op_kind;
+  input  logic [JF_ENTRY_KEY_LSB-1:0] op_fields;
+  input  logic [       JF_WKEY_W-1:0] enter_wkey;
+  input  logic [      JF_ENTRY_W-1:0] tree_pop_entry;
+  input  logic                        tree_first_valid;
+  input  logic [      JF_ENTRY_W-1:0] tree_first_entry;
+  input  logic                        tree_first_young;
+  input  logic                        tree_empty;
+  output logic [        JF_KEY_W-1:0] enter_key;
+  output logic [        JF_KEY_W-1:0] enter_raw_key;
+  output logic [      JF_CLAMP_W-1:0] enter_clamp;
+  output logic [       JF_WKEY_W-1:0] enter_wkey_clamped;
+
+  // Window registers
+  output logic [       JF_WKEY_W-1:0] rank_base_w;
+  output logic [       JF_WKEY_W-1:0] rank_high_w;
+  output logic [  8*JF_WROUND_W-1:0]  rank_sp_rb;
+  output logic [  8*JF_WROUND_W-1:0]  rank_sp_rh;
+  output logic [                 7:0] rank_sp_empty;
+  output logic                        rank_init_done;
+
+  // Clamp probe with free inputs
+  input  logic [     JF_POLICY_W-1:0] probe_policy;
+  input  logic [       JF_WKEY_W-1:0] probe_wkey;
+  input  logic                        probe_tree_empty;
+  input  logic [       JF_WKEY_W-1:0] probe_base_w;
+  input  logic [       JF_WKEY_W-1:0] probe_high_w;
+  input  logic [  8*JF_WROUND_W-1:0]  probe_sp_rb;
+  input  logic [  8*JF_WROUND_W-1:0]  probe_sp_rh;
+  input  logic [                 7:0] probe_sp_empty;
+  output logic [        JF_KEY_W-1:0] probe_key;
+  output logic [        JF_KEY_W-1:0] probe_raw_key;
+  output logic [      JF_CLAMP_W-1:0] probe_clamp;
+  output logic [       JF_WKEY_W-1:0] probe_wkey_clamped;
+
+  // ==========================================================================
+  // Rank engine and the clamp it feeds
+  // ==========================================================================
+
+  jf_rank_clamp u_enter_clamp (
+      .policy      (regs_policy),
+      .wkey        (enter_wkey),
+      .tree_empty  (tree_empty),
+      .base_w      (rank_base_w),
+      .high_w      (rank_high_w),
+      .sp_rb       (rank_sp_rb),
+      .sp_rh       (rank_sp_rh),
+      .sp_empty    (rank_sp_empty),
+      .key         (enter_key),
+      .raw_key     (enter_raw_key),
+      .clamp       (enter_clamp),
+      .wkey_clamped(enter_wkey_clamped)
+  );
+
+  jf_rank u_rank (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_policy     (regs_policy),
+      .regs_wfq_shift  (regs_wfq_shift),
+      .qm_e0_valid     (qm_e0_valid),
+      .qm_e0_queue     (qm_e0_queue),
+      .qm_e0_len       (qm_e0_len),
+      .qm_e0_hrank     (qm_e0_hrank),
+      .qm_e0_time      (qm_e0_time),
+      .qm_e2_class     (qm_e2_class),
+      .qm_e2_cost      (qm_e2_cost),
+      .qm_e2_budget    (qm_e2_budget),
+      .qm_e4_valid     (qm_e4_valid),
+      .qm_e4_commit    (qm_e4_commit),
+      .qm_e4_head_pre  (qm_e4_head_pre),
+      .rank_e4_wkey    (rank_e4_wkey),
+      .tree_op_valid   (tree_op_valid),
+      .tree_op_ready   (tree_op_ready),
+      .tree_op_kind    (tree_op_kind),
+      .tree_op_entry   ({enter_key, op_fields}),
+      .tree_pop_entry  (tree_pop_entry),
+      .tree_first_valid(tree_first_valid),
+      .tree_first_entry(tree_first_entry),
+      .tree_first_young(tree_first_young),
+      .tree_empty      (tree_empty),
+      .aft_enter_wkey  (enter_wkey_clamped),
+      .rank_base_w     (rank_base_w),
+      .rank_high_w     (rank_high_w),
+      .rank_sp_rb      (rank_sp_rb),
+      .rank_sp_rh      (rank_sp_rh),
+      .rank_sp_empty   (rank_sp_empty),
+      .rank_init_done  (rank_init_done)
+  );
+
+  // ==========================================================================
+  // Clamp probe
+  // ==========================================================================
+
+  jf_rank_clamp u_probe_clamp (
+      .policy      (probe_policy),
+      .wkey        (probe_wkey),
+      .tree_empty  (probe_tree_empty),
+      .base_w      (probe_base_w),
+      .high_w      (probe_high_w),
+      .sp_rb       (probe_sp_rb),
+      .sp_rh       (probe_sp_rh),
+      .sp_empty    (probe_sp_empty),
+      .key         (probe_key),
+      .raw_key     (probe_raw_key),
+      .clamp       (probe_clamp),
+      .wkey_clamped(probe_wkey_clamped)
+  );
+
+endmodule

@@ -1,0 +1,169 @@
+// ============================================================================
+// jf_rank_chk.sv : rank engine window and pipeline assertions
+// ============================================================================
+
+module jf_rank_chk (
+    clk,
+    rst_n,
+    regs_policy,
+    qm_e4_valid,
+    e4_valid,
+    tree_op_valid,
+    tree_op_ready,
+    tree_op_kind,
+    tree_op_entry,
+    tree_pop_entry,
+    tree_first_valid,
+    tree_empty,
+    aft_enter_wkey,
+    rank_base_w,
+    rank_high_w,
+    rank_sp_rb,
+    rank_sp_rh,
+    rank_sp_empty,
+    rank_init_done
+);
+
+`include "jf_params.vh"
+`include "jf_defs.vh"
+
+  input logic                     clk;
+  input logic                     rst_n;
+  input logic [  JF_POLICY_W-1:0] regs_policy;
+  input logic                     qm_e4_valid;
+  input logic                     e4_valid;
+  input logic                     tree_op_valid;
+  input logic                     tree_op_ready;
+  input logic [      JF_OP_W-1:0] tree_op_kind;
+  input logic [   JF_ENTRY_W-1:0] tree_op_entry;
+  input logic [   JF_ENTRY_W-1:0] tree_pop_entry;
+  input logic                     tree_first_valid;
+  input logic                     tree_empty;
+  input logic [    JF_WKEY_W-1:0] aft_enter_wkey;
+  input logic [    JF_WKEY_W-1:0] rank_base_w;
+  input logic [    JF_WKEY_W-1:0] rank_high_w;
+  input logic [8*JF_WROUND_W-1:0] rank_sp_rb;
+  input logic [8*JF_WROUND_W-1:0] rank_sp_rh;
+  input logic [              7:0] rank_sp_empty;
+  input logic                     rank_init_done;
+
+  localparam logic [JF_WKEY_W-1:0] SPAN = JF_WINDOW_SPAN;
+  localparam logic [JF_WROUND_W-1:0] SP_SPAN = JF_SP_WINDOW_SPAN[JF_WROUND_W-1:0];
+
+  // ==========================================================================
+  // Observed operation
+  // ==========================================================================
+
+  logic                   sp_mode;
+  logic                   enter;
+  logic                   take;
+  logic [   JF_KEY_W-1:0] enter_key;
+  logic [ JF_CLASS_W-1:0] enter_class;
+  logic [JF_WROUND_W-1:0] enter_round;
+  logic [ JF_CLASS_W-1:0] pop_class;
+  logic [  JF_WKEY_W-1:0] window_low;
+  logic [JF_WROUND_W-1:0] class_low;
+
+  assign sp_mode     = (regs_policy == JF_POL_SP);
+  assign enter       = tree_op_valid && tree_op_ready &&
+                       (tree_op_kind == JF_OP_PUSH || tree_op_kind == JF_OP_REPLACE);
+  assign take        = tree_op_valid && tree_op_ready &&
+                       (tree_op_kind == JF_OP_POP || tree_op_kind == JF_OP_REPLACE);
+  assign enter_key   = tree_op_entry[JF_ENTRY_KEY_LSB+:JF_KEY_W];
+  assign enter_class = aft_enter_wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W];
+  assign enter_round = aft_enter_wkey[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W];
+  assign pop_class   = tree_pop_entry[JF_ENTRY_KEY_LSB+JF_SPKEY_CLASS_LSB+:JF_CLASS_W];
+  assign window_low  = rank_high_w - SPAN;
+  assign class_low   = rank_sp_rh[enter_class*JF_WROUND_W+:JF_WROUND_W] - SP_SPAN;
+
+  // ==========================================================================
+  // Window spans
+  // ==========================================================================
+
+  a_global_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_mode || tree_empty || (rank_high_w - rank_base_w <= SPAN));
+
+  genvar k;
+  generate
+    for (k = 0; k < 8; k++) begin : g_class
+      a_class_span :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !sp_mode || rank_sp_empty[k] ||
+          (JF_WROUND_W'(rank_sp_rh[k*JF_WROUND_W+:JF_WROUND_W] -
+                        rank_sp_rb[k*JF_WROUND_W+:JF_WROUND_W]) <= SP_SPAN));
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Entering keys
+  // ==========================================================================
+
+  // The clamped rank lies between high - span and base + span
+  a_enter_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !enter || sp_mode || tree_empty ||
+      (aft_enter_wkey - window_low <= rank_base_w + SPAN - window_low));
+
+  a_enter_in_class_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !enter || !sp_mode || rank_sp_empty[enter_class] ||
+      (JF_WROUND_W'(enter_round - class_low) <=
+       JF_WROUND_W'(rank_sp_rb[enter_class*JF_WROUND_W+:JF_WROUND_W] + SP_SPAN - class_low)));
+
+  a_enter_key_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !enter || (enter_key == (sp_mode ?
+          {enter_class, enter_round[JF_ROUND_W-1:0]} : aft_enter_wkey[JF_KEY_W-1:0])));
+
+  // ==========================================================================
+  // Class counts and tree state
+  // ==========================================================================
+
+  a_class_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !take || !sp_mode || !rank_sp_empty[pop_class]);
+
+  a_class_counts_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sp_mode || (tree_empty == (rank_sp_empty == 8'hFF)));
+
+  a_first_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_first_valid == !tree_empty);
+
+  a_no_take_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !take || !tree_empty);
+
+  // ==========================================================================
+  // Pipeline
+  // ==========================================================================
+
+  a_e4_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) e4_valid == qm_e4_valid);
+
+  a_init_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rank_init_done) || rank_init_done);
+
+endmodule
+
+bind jf_rank jf_rank_chk u_rank_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .regs_policy     (regs_policy),
+    .qm_e4_valid     (qm_e4_valid),
+    .e4_valid        (e4_valid),
+    .tree_op_valid   (tree_op_valid),
+    .tree_op_ready   (tree_op_ready),
+    .tree_op_kind    (tree_op_kind),
+    .tree_op_entry   (tree_op_entry),
+    .tree_pop_entry  (tree_pop_entry),
+    .tree_first_valid(tree_first_valid),
+    .tree_empty      (tree_empty),
+    .aft_enter_wkey  (aft_enter_wkey),
+    .rank_base_w     (rank_base_w),
+    .rank_high_w     (rank_high_w),
+    .rank_sp_rb      (rank_sp_rb),
+    .rank_sp_rh      (rank_sp_rh),
+    .rank_sp_empty   (rank_sp_empty),
+    .rank_init_done  (rank_init_done)
+);
