@@ -100,6 +100,7 @@ class TreeBench {
     failed_   = false;
     offered_  = 0;
     accepted_ = 0;
+    peak_     = 0;
     history_.clear();
     random_.seed(seed);
     cursor_ = (int64_t{1} << 32) + static_cast<int64_t>(random_.below(65536));
@@ -139,6 +140,7 @@ class TreeBench {
   uint64_t now() const { return cycle_; }
   uint64_t offered() const { return offered_; }
   uint64_t accepted() const { return accepted_; }
+  size_t peak() const { return peak_; }
   Random &random() { return random_; }
   const IdealPifo &model() const { return model_; }
 
@@ -164,6 +166,10 @@ class TreeBench {
     fill_entry(offer, style);
     return offer;
   }
+
+  // Push or replace with a given unwrapped key, which must lie in the window
+  Offer push_at(int64_t order) { return explicit_offer(kOpPush, order); }
+  Offer replace_at(int64_t order) { return explicit_offer(kOpReplace, order); }
 
   Offer pop_offer() {
     Offer offer;
@@ -220,6 +226,7 @@ class TreeBench {
 
     if (issued && takes && !failed_) check_pop(first_young, first, second);
     if (issued && puts && !failed_) insert(*offer);
+    peak_ = std::max(peak_, model_.size());
 
     // Look-ahead candidate of the tracker for the next cycle
     if (issued && takes && !first_young) {
@@ -360,6 +367,20 @@ class TreeBench {
       stored = pick(style, low, high, min, max);
       raw    = stored;
     }
+  }
+
+  Offer explicit_offer(int kind, int64_t order) {
+    Offer offer;
+    offer.kind = kind;
+    fill_entry(offer, KeyStyle::kUniform);
+    if (!model_.empty() && (order < model_.max_order() - kWindowSpan || order > model_.min_order() + kWindowSpan)) {
+      fail("testbench window", "an explicit key inside the window", std::to_string(order));
+    }
+    offer.entry.order = order;
+    offer.entry.key   = static_cast<uint16_t>(order);
+    offer.raw_key     = offer.entry.key;
+    offer.clamp       = kClampNone;
+    return offer;
   }
 
   void fill_entry(Offer &offer, KeyStyle style) {
@@ -563,6 +584,7 @@ class TreeBench {
 
   uint64_t offered_  = 0;
   uint64_t accepted_ = 0;
+  size_t peak_       = 0;
 };
 
 // ============================================================================
@@ -590,9 +612,10 @@ static int scaled(int full, int small) {
 }
 
 static void report(const TreeBench &bench, const char *name, uint64_t seed, uint64_t start) {
-  std::printf("stream %-14s seed %3" PRIu64 " cycles %8" PRIu64 " offered %8" PRIu64 " accepted %8" PRIu64
-              " %s\n",
-              name, seed, bench.now() - start, bench.offered(), bench.accepted(), bench.ok() ? "ok" : "FAILED");
+  std::printf("stream %-15s seed %3" PRIu64 " cycles %8" PRIu64 " offered %8" PRIu64 " accepted %8" PRIu64
+              " peak %5zu %s\n",
+              name, seed, bench.now() - start, bench.offered(), bench.accepted(), bench.peak(),
+              bench.ok() ? "ok" : "FAILED");
 }
 
 // Random mix of push, pop and replace in segments of varying weights and
@@ -769,41 +792,77 @@ static void near_full_stream(TreeBench &bench, uint64_t seed, int cycles) {
   report(bench, "near_full", seed, start);
 }
 
-// Minima coming up one path: on a tree one entry short of capacity every
-// push of a new minimum follows the hole that the last pop left, and every
-// pop takes the minimum pushed two ops earlier from the same path.
-static void same_path_stream(TreeBench &bench, uint64_t seed, int cycles, Totals *push_pop, Totals *replace) {
+// Minima coming up one path. The tree is filled with keys of a high band
+// and then takes pairs of a push and a pop, the push carrying a key just
+// above the last one but below the band. Once the push follows the hole that
+// the pop left under the minimum, both ops of every pair run down one path
+// into the RAM levels, and the plan predicts one bubble per op. The stream
+// reaches that state by popping twice between attempts, and recognizes it
+// by the bubbles, so the rate is measured only once it holds.
+static void same_path_stream(TreeBench &bench, uint64_t seed, int pairs, Totals *rate) {
   bench.start("same_path", seed, false);
   const uint64_t start = bench.now();
   bench.set_clamp_mix({0.0, 0.0});
-  bench.set_near_span(1000);
+  bench.set_near_span(12000);
   bench.fill(kCapacity, KeyStyle::kNearMin);
   bench.idle(2);
+  const int64_t band   = bench.model().min_order();
+  int64_t next_key     = band - 12000;
+  Random &random       = bench.random();
 
-  // Push and pop alternation
-  Totals before;
-  before.offered  = bench.offered();
-  before.accepted = bench.accepted();
-  bool want_pop   = true;
-  for (int i = 0; i < cycles && bench.ok(); i++) {
-    Offer offer = want_pop ? bench.pop_offer() : bench.push_offer(KeyStyle::kNewMin);
-    if (want_pop && !bench.can_pop()) offer = bench.push_offer(KeyStyle::kNewMin);
-    if (bench.cycle(&offer)) want_pop = !want_pop;
+  // One push and pop pair, each op held until accepted
+  auto run_pair = [&](uint64_t &stalls) {
+    for (int op = 0; op < 2 && bench.ok(); op++) {
+      Offer offer = op == 0 ? bench.push_at(next_key) : bench.pop_offer();
+      if (op == 0 && !bench.can_push()) offer = bench.pop_offer();
+      if (op == 1 && !bench.can_pop()) offer = bench.push_at(next_key);
+      while (bench.ok() && !bench.cycle(&offer)) stalls++;
+      if (offer.kind == kOpPush) next_key++;
+    }
+  };
+
+  // Each attempt tops the tree up with band keys and pops one to three
+  // entries, which moves the holes that the pushes follow.
+  bool found      = false;
+  uint64_t stalls = 0;
+  int attempt     = 0;
+  for (; attempt < 64 && !found && bench.ok(); attempt++) {
+    while (bench.ok() && bench.can_push()) {
+      Offer offer = bench.push_at(band + random.range(0, 12000));
+      while (bench.ok() && !bench.cycle(&offer)) {
+      }
+    }
+    const int pops = static_cast<int>(random.range(1, 3));
+    for (int i = 0; i < pops && bench.can_pop(); i++) {
+      Offer offer = bench.pop_offer();
+      while (bench.ok() && !bench.cycle(&offer)) {
+      }
+    }
+    for (int i = 0; i < 4; i++) run_pair(stalls);
+    stalls = 0;
+    for (int i = 0; i < 8; i++) run_pair(stalls);
+    found = stalls >= 8;
   }
-  push_pop->offered += bench.offered() - before.offered;
-  push_pop->accepted += bench.accepted() - before.accepted;
+  std::printf("  same_path: %s after %d attempts\n", found ? "one-path state reached" : "one-path state NOT reached",
+              attempt);
 
-  // Replace with a key just above the minimum
-  bench.set_near_span(2);
-  before.offered  = bench.offered();
-  before.accepted = bench.accepted();
-  for (int i = 0; i < cycles && bench.ok(); i++) {
-    Offer offer = bench.replace_offer(KeyStyle::kNearMin);
+  const uint64_t offered  = bench.offered();
+  const uint64_t accepted = bench.accepted();
+  for (int i = 0; i < pairs && bench.ok(); i++) run_pair(stalls);
+  rate->offered += bench.offered() - offered;
+  rate->accepted += bench.accepted() - accepted;
+
+  // Random ops on the same keys stress the bypass of writes in flight.
+  for (int i = 0; i < pairs && bench.ok(); i++) {
+    const uint64_t draw = random.below(100);
+    Offer offer;
+    if (bench.can_pop() && (draw < 40 || !bench.can_push())) {
+      offer = draw < 25 ? bench.pop_offer() : bench.replace_at(next_key++);
+    } else {
+      offer = bench.push_at(next_key++);
+    }
     bench.cycle(&offer);
   }
-  replace->offered += bench.offered() - before.offered;
-  replace->accepted += bench.accepted() - before.accepted;
-
   bench.drain();
   report(bench, "same_path", seed, start);
 }
@@ -825,28 +884,29 @@ int main(int argc, char **argv) {
   TreeBench bench(context.get(), top.get());
   Totals random_rate;
   Totals push_pop_rate;
-  Totals replace_rate;
 
   // clang-format off
-  random_stream(bench, "random",        seed_base + 0,  false, scaled(60000, 60000), 0.0,  0.5, 0,    &random_rate);
-  random_stream(bench, "random",        seed_base + 1,  false, scaled(60000, 60000), 0.0,  0.5, 0,    &random_rate);
-  random_stream(bench, "random_gaps",   seed_base + 2,  false, scaled(30000, 30000), 0.25, 0.3, 0,    nullptr);
-  random_stream(bench, "reset",         seed_base + 3,  false, scaled(30000, 30000), 0.1,  0.5, 3000, nullptr);
-  wrap_stream(bench,                    seed_base + 4,  false, scaled(40000, 40000));
-  fill_drain_stream(bench, "fill_drain",      seed_base + 5, false, KeyStyle::kUniform);
-  fill_drain_stream(bench, "fill_ascending",  seed_base + 6, false, KeyStyle::kAboveMax);
-  fill_drain_stream(bench, "fill_descending", seed_base + 7, false, KeyStyle::kNewMin);
-  near_full_stream(bench,               seed_base + 8,  scaled(40000, 40000));
-  same_path_stream(bench,               seed_base + 9,  scaled(20000, 20000), &push_pop_rate, &replace_rate);
-  random_stream(bench, "sp_random",     seed_base + 10, true,  scaled(40000, 40000), 0.0,  0.5, 0,    nullptr);
-  random_stream(bench, "sp_reset",      seed_base + 11, true,  scaled(20000, 20000), 0.1,  0.5, 2500, nullptr);
-  wrap_stream(bench,                    seed_base + 12, true,  scaled(30000, 30000));
-  fill_drain_stream(bench, "sp_fill_drain",   seed_base + 13, true, KeyStyle::kMixed);
+  random_stream(bench, "random",        seed_base + 0,  false, 200000, 0.0,  0.5, 0,    &random_rate);
+  random_stream(bench, "random",        seed_base + 1,  false, 200000, 0.0,  0.5, 0,    &random_rate);
+  random_stream(bench, "random",        seed_base + 2,  false, 200000, 0.0,  0.5, 0,    &random_rate);
+  random_stream(bench, "random_gaps",   seed_base + 3,  false, 100000, 0.25, 0.3, 0,    nullptr);
+  random_stream(bench, "reset",         seed_base + 4,  false, 100000, 0.1,  0.5, 3000, nullptr);
+  wrap_stream(bench,                    seed_base + 5,  false, 100000);
+  fill_drain_stream(bench, "fill_drain",      seed_base + 6, false, KeyStyle::kUniform);
+  fill_drain_stream(bench, "fill_ascending",  seed_base + 7, false, KeyStyle::kAboveMax);
+  fill_drain_stream(bench, "fill_descending", seed_base + 8, false, KeyStyle::kNewMin);
+  fill_drain_stream(bench, "fill_mixed",      seed_base + 9, false, KeyStyle::kMixed);
+  near_full_stream(bench,               seed_base + 10, 200000);
+  same_path_stream(bench,               seed_base + 11, 4000,   &push_pop_rate);
+  random_stream(bench, "sp_random",     seed_base + 12, true,  200000, 0.0,  0.5, 0,    nullptr);
+  random_stream(bench, "sp_random",     seed_base + 13, true,  200000, 0.0,  0.5, 0,    nullptr);
+  random_stream(bench, "sp_reset",      seed_base + 14, true,  100000, 0.1,  0.5, 2500, nullptr);
+  wrap_stream(bench,                    seed_base + 15, true,  100000);
+  fill_drain_stream(bench, "sp_fill_drain",   seed_base + 16, true, KeyStyle::kMixed);
   // clang-format on
 
   std::printf("METRIC tree_%s_op_rate_random %.4f\n", kBuildName, random_rate.rate());
-  std::printf("METRIC tree_%s_op_rate_same_path_push_pop %.4f\n", kBuildName, push_pop_rate.rate());
-  std::printf("METRIC tree_%s_op_rate_same_path_replace %.4f\n", kBuildName, replace_rate.rate());
+  std::printf("METRIC tree_%s_op_rate_same_path %.4f\n", kBuildName, push_pop_rate.rate());
 
   top->final();
   if (bench.failures() != 0) {
