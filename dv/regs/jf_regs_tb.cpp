@@ -29,6 +29,7 @@ namespace {
 constexpr int kMaxReported = 20;
 constexpr int kHotQueues = 4;
 constexpr int kCommitDelay = 5;
+constexpr uint64_t kResponseDelay = 4;
 constexpr uint64_t kInitSlack = 16;
 constexpr uint64_t kWrapCycles = 76000;
 constexpr uint64_t kStallCycles = 10000;
@@ -1072,6 +1073,7 @@ class Bench {
       ++stats_.qop_writes;
       if (!write.op_seen || !write.committed) fail("per-queue write answered before its commit");
       else if (write.bvalid_first <= write.commit_cycle) fail("write response before the commit");
+      else if (write.bvalid_first > write.commit_cycle + kResponseDelay) fail("write response late");
     } else if (write.op_seen) {
       fail("write issued an unexpected per-queue operation");
     }
@@ -1181,6 +1183,7 @@ class Bench {
         ++stats_.qop_reads;
         if (!read.op_seen || !read.committed) why = "per-queue read answered without its commit";
         else if (read.rvalid_first <= read.commit_cycle) why = "read data before the commit";
+        else if (read.rvalid_first > read.commit_cycle + kResponseDelay) why = "read data late";
         else if (out.rdata != read.commit_data) why = "read data is not the committed value";
       } else {
         ++stats_.count_reads;
