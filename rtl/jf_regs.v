@@ -213,6 +213,7 @@ module jf_regs (
 
   // Initialization and sampled status
   reg                       init_done_q;
+  reg                       ports_open_q;
   reg                       drained_q;
   reg  [        FREE_W-1:0] free_count_q;
   reg  [              15:0] tree_count_q;
@@ -327,6 +328,7 @@ module jf_regs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done_q   <= 1'b0;
+      ports_open_q  <= 1'b0;
       drained_q     <= 1'b0;
       free_count_q  <= {FREE_W{1'b0}};
       tree_count_q  <= 16'd0;
@@ -335,6 +337,7 @@ module jf_regs (
       first_key_q   <= {JF_KEY_W{1'b0}};
     end else begin
       init_done_q   <= init_done_next;
+      ports_open_q  <= init_done_q;
       drained_q     <= drain_q && qm_idle && aft_idle && tree_empty && deq_idle && rcl_idle;
       free_count_q  <= {1'b0, qm_free_count} + {1'b0, rcl_free_count};
       tree_count_q  <= tree_count;
@@ -379,8 +382,8 @@ module jf_regs (
   // QDEPTH, QDROPS and QPOPS are read-only, so only the other four issue
   assign wr_qop    = wr_queue && is_qop_reg(aw_addr_q) && (aw_addr_q != JF_REG_QDEPTH);
 
-  // Ready outputs rise with regs_init_done, so a request already waiting is
-  // taken in the first cycle after initialization
+  // Ready outputs rise one cycle after regs_init_done, together with
+  // s_enq_tready, which jf_qm registers from regs_init_done
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awready_q  <= 1'b0;
@@ -393,9 +396,9 @@ module jf_regs (
       bvalid_q   <= 1'b0;
       bresp_q    <= RESP_OKAY;
       wr_state_q <= WR_IDLE;
-    end else if (!init_done_q) begin
-      awready_q <= init_done_next;
-      wready_q  <= init_done_next;
+    end else if (!ports_open_q) begin
+      awready_q <= init_done_q;
+      wready_q  <= init_done_q;
     end else begin
       if (aw_fire) begin
         awready_q <= 1'b0;
@@ -748,8 +751,8 @@ module jf_regs (
       rd_queue_q <= {JF_QUEUE_AW{1'b0}};
       rd_pops_q  <= 1'b0;
       rd_state_q <= RD_IDLE;
-    end else if (!init_done_q) begin
-      arready_q <= init_done_next;
+    end else if (!ports_open_q) begin
+      arready_q <= init_done_q;
     end else begin
       case (rd_state_q)
         RD_IDLE: begin

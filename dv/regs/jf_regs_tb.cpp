@@ -992,7 +992,7 @@ class Bench {
     const bool qop_fire = out.qop_valid && dut_->qm_qop_ready;
 
     // First transfer after initialization
-    if (init_seen_ && !first_checked_ && now == init_cycle_) {
+    if (init_seen_ && !first_checked_ && now == init_cycle_ + 1) {
       first_checked_ = true;
       if (aw_fire && w_fire && ar_fire) ++stats_.first_cycle_checks;
       else fail("waiting transfers not taken in the first cycle after initialization");
