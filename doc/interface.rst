@@ -409,13 +409,15 @@ A re-enable (QCTRL.ENABLE written from 0 to 1) is handled as follows.
 10.1 Access rules
 -----------------
 
-Registers are 32 bits wide at 4-byte aligned offsets. Read and write
-channels are served one transaction at a time each. A write with a strobe other
-than 4'b1111, or to an unmapped offset, is ignored and answered with SLVERR.
-A read of an unmapped offset returns zero with SLVERR. A write to a read-only
-register is ignored and answered with OKAY. Per-queue registers are reached
-through QSEL. When QSEL is 16,384 or more, a per-queue access is answered with
-SLVERR.
+Registers are 32 bits wide at 4-byte aligned offsets, and an offset whose
+bits 1:0 are not zero is unmapped. Read and write channels are served one
+transaction at a time each, with address and data in either order. A write with
+a strobe other than 4'b1111, or to an unmapped offset, is ignored and answered
+with SLVERR. A read of an unmapped offset returns zero with SLVERR. A write to
+a read-only register is ignored and answered with OKAY. Bits outside a field
+are ignored on write and read as zero. Per-queue registers are reached through
+QSEL, which holds all 32 bits written. When QSEL is 16,384 or more, a per-queue
+access is answered with SLVERR.
 
 10.2 Global registers
 ---------------------
@@ -433,7 +435,7 @@ Offset Name          Type Reset        Content
 0x014  CREDIT_LIMIT  RW   1024         19:0 credit limit, section 4.2
 0x018  CREDIT_BAL    RO   1024         19:0 credit balance, two's complement
 0x01C  WFQ_SHIFT     RW   0            3:0 shift of the WFQ product
-0x020  WINDOW_BASE   RO   0            15:0 smallest key in the tree, bit 16 tree not empty
+0x020  WINDOW_BASE   RO   0            15:0 smallest key in the tree (0 when empty), bit 16 not empty
 0x024  ERROR         W1C  0            bit 0 POLICY write refused, bit 1 ENABLE refused
 0x028  FREE_COUNT    RO   32768        free entries in the store
 0x02C  TREE_COUNT    RO   0            entries in the tree
@@ -446,7 +448,7 @@ Offset Name          Type Reset        Content
 0x058  CNT_STALE     RO   0            stale pops
 0x05C  CNT_CLAMPS    RO   0            keys changed by the clamp
 0x060  CNT_FLUSHED   RO   0            descriptors discarded by flushes
-0x080  QSEL          RW   0            13:0 queue selected for 0x084 to 0x09C
+0x080  QSEL          RW   0            31:0 queue selected for 0x084 to 0x09C
 ====== ============= ==== ============ ===============================================
 
 The counters are 32 bits and wrap. A POLICY write is accepted only while
@@ -479,13 +481,15 @@ FLUSHING is set while the walk of the queue is pending.
 10.4 Per-queue access timing
 ----------------------------
 
-An access to QCTRL, QCOST, QBUDGET, QCAP or QDEPTH takes one enqueue slot:
+A read of QCTRL, QCOST, QBUDGET, QCAP or QDEPTH, or a write of one of the
+first four, takes one enqueue slot:
 ``s_enq_tready`` is low for one cycle and the access travels the enqueue
 pipeline in that slot, reading in the same stage as a beat and writing at the
 commit. Its response follows its commit within 4 cycles, so its latency is
 bounded under full traffic. A deferred enable takes an enqueue slot in the
 same way. QDROPS and QPOPS are read from a copy of the counters and take no
-slot.
+slot. A counter read includes every event that occurred before its read
+address handshake.
 
 10.5 Drain and policy change
 ----------------------------
@@ -504,9 +508,10 @@ reset. After ``rst_n`` rises, an initialization sweep loads every per-queue
 table with its reset value at one queue per cycle, which takes 16,384 cycles
 plus a few. Until the sweep ends, ``s_enq_tready``, ``m_rsp_tvalid``,
 ``m_deq_tvalid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
-``s_axil_bvalid`` and ``s_axil_rvalid`` stay low, credit returns are ignored
-and STATUS.INIT_DONE reads 0. The first transfer on any port can take place in
-the first cycle after INIT_DONE rises.
+``s_axil_bvalid`` and ``s_axil_rvalid`` stay low and credit returns are
+ignored. When it ends, ``s_enq_tready`` and the three AXI4-Lite ready signals
+rise in the same cycle, a transfer waiting on any of them is taken in that
+cycle, and STATUS.INIT_DONE reads 1 from then on.
 
 The block has one clock domain, so a reset always resets all of it. Every
 descriptor queued or in flight is lost, the credit balance returns to its reset

@@ -226,7 +226,7 @@ snapshot to the drop counters, so those counters have one update source.
 ================== ====== ==== =====================================================
 Signal             From   W    Meaning
 ================== ====== ==== =====================================================
-regs_init_done     regs   1    every sweep has ended
+regs_init_done     regs   1    every sweep has ended (ports open one cycle later)
 regs_policy        regs   3
 regs_queue_count   regs   15
 regs_drain         regs   1
