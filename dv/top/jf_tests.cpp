@@ -1,0 +1,1069 @@
+// ============================================================================
+// jf_tests.cpp : directed, register, reset and random tests
+// ============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <vector>
+
+#include "jf_harness.h"
+
+namespace jf {
+
+// ============================================================================
+// Helpers
+// ============================================================================
+
+static uint32_t queues_in_build() { return uint32_t(build_sizes().queues); }
+
+static void expect(Harness &h, bool condition, const char *what) {
+  if (!condition) h.fail("%s", what);
+}
+
+static int64_t credit_balance(Harness &h) {
+  uint32_t raw = h.read(REG_CREDIT_BAL) & 0xFFFFF;
+  return int64_t(int32_t(raw << 12) >> 12);
+}
+
+// Spends the balance on large packets of one queue and tops it up to exactly
+// zero, so that a return of one credit later releases exactly one pop
+static void exhaust_credits(Harness &h, uint32_t queue) {
+  h.knobs.mac_mode = MAC_NONE;
+  int64_t balance  = credit_balance(h);
+  while (balance > 0) {
+    h.send(queue, 16383, 0);
+    balance -= 256;
+  }
+  h.settle(20000);
+  h.run(8);
+  balance = credit_balance(h);
+  if (balance < 0) h.mac_return(uint32_t(-balance));
+  h.run(8);
+}
+
+// Lets every queued beat commit before the test changes a register
+static void flush_sends(Harness &h) {
+  h.run_until([&] { return h.enq_waiting() == 0; }, 2000, "queued beats");
+  h.run(COMMIT_DELAY + 2);
+}
+
+static void restore_credits(Harness &h) {
+  h.mac_return(4096);
+  h.knobs.mac_mode = MAC_DELAY;
+}
+
+static void enable_queue(Harness &h, uint32_t queue, uint32_t cls = 0) {
+  h.qwrite(queue, REG_QCTRL, 1 | (cls << 8));
+  h.run_until([&] { return h.model().queue(queue).enabled; }, 20000, "queue enable");
+}
+
+static void disable_queue(Harness &h, uint32_t queue, uint32_t cls = 0) {
+  h.qwrite(queue, REG_QCTRL, cls << 8);
+}
+
+static uint32_t handle_mask(uint32_t handle) { return handle & 0xFFFF; }
+
+// Cycle of the next qop commit seen by the model, found through its cover count
+static uint64_t wait_pop_of(Harness &h, uint32_t queue, uint64_t limit) {
+  uint64_t before = h.model().queue(queue).pops_decided;
+  h.run_until([&] { return h.model().queue(queue).pops_decided != before; }, limit, "a pop");
+  return h.model().queue(queue).last_pop_cycle;
+}
+
+// ============================================================================
+// Corner cases of the requirements
+// ============================================================================
+
+// An enqueue of a queue commits in the cycle that pops its last descriptor.
+// The pop time is calibrated once and the beat is then placed around it.
+JF_TEST(corner_enq_last_pop) {
+  h.reset();
+  const uint32_t filler = 0;
+  const uint32_t target = 1;
+  int64_t offset = 0;
+  for (int round = 0; round < 14; round++) {
+    exhaust_credits(h, filler);
+    h.send(target, 64, 10);
+    h.run_until([&] { return h.model().tree_size() >= 1 && h.enq_waiting() == 0; }, 200,
+                "head entry");
+    h.run(12);
+    if (round == 0) {
+      uint64_t release = h.cycle;
+      h.mac_return(1);
+      offset = int64_t(wait_pop_of(h, target, 400)) - int64_t(release);
+      h.run(20);
+      h.send(target, 64, 10);
+    } else {
+      int delta         = round - 7;
+      int64_t release   = int64_t(h.cycle) + 20;
+      int64_t accept_at = release + offset + delta - COMMIT_DELAY;
+      h.pause_enqueue(true);
+      h.send(target, 64, 11);
+      for (int64_t c = int64_t(h.cycle); c < release + 60; c = int64_t(h.cycle)) {
+        if (c == release) h.mac_return(1);
+        if (c == accept_at) h.pause_enqueue(false);
+        h.tick();
+      }
+      h.pause_enqueue(false);
+    }
+    restore_credits(h);
+    h.settle();
+  }
+  h.require_cover("enq_meets_last_pop");
+}
+
+// Pushes and replaces back to back at full rate with keys near the minimum,
+// so pushes descend through nodes that a replace is refilling.
+static void push_replace_traffic(Harness &h, uint32_t queues, uint64_t beats) {
+  h.reset();
+  uint32_t center = 1000;
+  for (uint64_t i = 0; i < beats; i++) {
+    uint32_t q = uint32_t(h.pick(0, queues - 1));
+    for (int tries = 0; tries < 8 && h.chance(0.5); tries++) {
+      uint32_t fresh = uint32_t(h.pick(0, queues - 1));
+      if (h.model().queue(fresh).fifo.empty()) {
+        q = fresh;
+        break;
+      }
+    }
+    uint32_t rank = center + uint32_t(h.pick(0, 40));
+    if (h.chance(0.3)) rank = center - uint32_t(h.pick(0, 20));
+    h.send(q, uint32_t(h.pick(0, 300)), rank);
+    if (i % 8 == 0) center += 3;
+    while (h.enq_waiting() > 8) h.tick();
+  }
+  h.settle();
+  h.require_cover("op_push_after_replace", 20);
+  h.require_cover("op_replace_after_push", 20);
+  h.require_cover("op_replace_arrival", 10);
+}
+
+JF_TEST(corner_push_replace) { push_replace_traffic(h, queues_in_build(), 6000); }
+
+JF_TEST(corner_push_replace_full) { push_replace_traffic(h, 3000, 30000); }
+
+// Keys on both sides of the 2^16 wrap, at and past the window edges
+JF_TEST(corner_key_wrap) {
+  h.reset();
+  const uint32_t base = 0xFFF0;
+  std::vector<uint32_t> ranks = {base,          base + 1,      base + 15,   base + 16,
+                                 base + 100,    base + 32767,  base + 32768, base + 40000,
+                                 base - 32767,  base - 40000,  base + 20,   base - 1};
+  uint32_t nq = queues_in_build();
+  for (int round = 0; round < 3; round++) {
+    exhaust_credits(h, nq - 1);
+    for (size_t i = 0; i < ranks.size(); i++) {
+      uint32_t q = uint32_t(i % (nq - 1));
+      h.send(q, 64, (ranks[(i + round) % ranks.size()]) & 0xFFFF);
+    }
+    h.run_until([&] { return h.enq_waiting() == 0; }, 400, "beats");
+    h.run(40);
+    h.read(REG_WINDOW_BASE);
+    h.read(REG_TREE_COUNT);
+    restore_credits(h);
+    h.settle();
+  }
+
+  // EDF keys around the wrap of time_ns[21:6]
+  h.set_policy(POL_EDF);
+  h.time_base = (uint64_t(0xFFF0) << 6) - h.time_ns() + h.time_base;
+  for (uint32_t q = 0; q < nq; q++) h.qwrite(q, REG_QBUDGET, q * 7);
+  for (int i = 0; i < 400; i++) {
+    h.send(uint32_t(h.pick(0, nq - 1)), uint32_t(h.pick(0, 1500)));
+    h.run(uint64_t(h.pick(0, 6)));
+  }
+  h.settle();
+  h.read(REG_CNT_CLAMPS);
+  h.require_cover("key_wrap");
+  h.require_cover("clamp_low");
+  h.require_cover("clamp_high");
+}
+
+// Disable of the queue at the root, committed around the cycle of its pop
+JF_TEST(corner_flush_root) {
+  h.reset();
+  const uint32_t filler = 0;
+  const uint32_t target = 1;
+  int64_t pop_offset    = 0;
+  int64_t commit_delay  = 0;
+  for (int round = 0; round < 12; round++) {
+    exhaust_credits(h, filler);
+    for (int i = 0; i < 3; i++) h.send(target, 64, 5);
+    h.send(2, 64, 900);
+    h.run_until([&] { return h.enq_waiting() == 0; }, 200, "beats");
+    h.write(REG_QSEL, target);
+    h.run(20);
+    if (round == 0) {
+      uint64_t release = h.cycle;
+      h.mac_return(1);
+      pop_offset      = int64_t(wait_pop_of(h, target, 400)) - int64_t(release);
+      uint64_t issued = h.cycle;
+      AxiHandle op    = h.axi_write(REG_QCTRL, 0, 0xF, true);
+      h.run_until([&] { return op->done; }, 400, "disable");
+      commit_delay = int64_t(h.model().queue(target).disable_cycle) - int64_t(issued);
+    } else {
+      int delta        = (round % 6) - 2;
+      int64_t release  = int64_t(h.cycle) + 30;
+      int64_t issue_at = release + pop_offset + delta - commit_delay;
+      AxiHandle op;
+      for (int64_t c = int64_t(h.cycle); c < release + 60; c = int64_t(h.cycle)) {
+        if (c == release) h.mac_return(1);
+        if (c == issue_at) op = h.axi_write(REG_QCTRL, 0, 0xF, true);
+        h.tick();
+      }
+      if (op) h.run_until([&] { return op->done; }, 400, "disable");
+    }
+    restore_credits(h);
+    h.settle();
+    enable_queue(h, target);
+    h.read(REG_FREE_COUNT);
+  }
+  h.read(REG_CNT_STALE);
+  h.read(REG_CNT_FLUSHED);
+  h.require_cover("disable_root");
+  h.require_cover("disable_pop_in_flight");
+  h.require_cover("pop_in_disable_cycle");
+}
+
+// ============================================================================
+// Design review findings
+// ============================================================================
+
+// After reset the first EDF key sets the window, so a late clock is not
+// clamped. After an SRPT queue drains, small jobs keep their own order.
+JF_TEST(dr03_window_restart) {
+  h.time_base = uint64_t(40000) << 6;
+  h.reset(4, false);
+  h.set_policy(POL_EDF);
+  uint32_t nq = queues_in_build();
+  for (uint32_t q = 0; q < nq; q++) h.qwrite(q, REG_QBUDGET, 10 * q);
+  for (int i = 0; i < 64; i++) h.send(uint32_t(i % nq), 64);
+  h.settle();
+  uint32_t clamps = h.read(REG_CNT_CLAMPS);
+  expect(h, clamps == 0, "EDF keys after reset were clamped");
+
+  h.set_policy(POL_SRPT);
+  exhaust_credits(h, 0);
+  for (int i = 0; i < 12; i++) h.send(1, 16383);
+  h.run(60);
+  restore_credits(h);
+  h.settle();
+  exhaust_credits(h, 0);
+  uint32_t sizes[] = {1000, 64, 600, 200};
+  for (int i = 0; i < 4; i++) h.send(uint32_t(2 + i), sizes[i]);
+  h.run(60);
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  restore_credits(h);
+  h.settle();
+  std::vector<uint32_t> order;
+  for (auto &p : h.model().pop_log)
+    if (p.queue >= 2 && p.queue < 6) order.push_back(p.queue);
+  expect(h, order == std::vector<uint32_t>({3, 5, 4, 2}),
+         "small SRPT jobs after a drain did not leave in size order");
+}
+
+// Pops that skip a young smaller entry, mixed with keys at the top edge of
+// the window, so the base must include young entries
+JF_TEST(dr04_young_skip) {
+  h.reset();
+  uint32_t nq   = queues_in_build();
+  uint32_t base = 100;
+  for (int i = 0; i < 6000; i++) {
+    uint32_t q = uint32_t(h.pick(0, nq - 1));
+    uint32_t rank;
+    switch (h.pick(0, 5)) {
+      case 0: rank = base - uint32_t(h.pick(1, 50)); break;
+      case 1: rank = base + 32766 - uint32_t(h.pick(0, 2)); break;
+      case 2: rank = base + 32767 + uint32_t(h.pick(0, 5)); break;
+      default: rank = base + uint32_t(h.pick(0, 200)); break;
+    }
+    h.send(q, 64, rank & 0xFFFF);
+    if (i % 16 == 0) base += 7;
+    while (h.enq_waiting() > 2) h.tick();
+    if (h.chance(0.3)) h.tick();
+  }
+  h.settle();
+  h.read(REG_CNT_CLAMPS);
+  h.require_cover("pop_skips_young", 50);
+  h.require_cover("clamp_high");
+}
+
+// Pops drawn from one queue while the others hold entries, so allocation
+// follows the freed entries of one region
+JF_TEST(dr05_store_full_skew) {
+  h.reset();
+  uint32_t descs = uint32_t(build_sizes().descs);
+  uint32_t nq    = queues_in_build();
+  exhaust_credits(h, 0);
+  for (uint32_t i = 0; i < descs + 8; i++) h.send(1 + (i % (nq - 1)), 64, 100 + i);
+  h.run_until([&] { return h.enq_waiting() == 0; }, 4 * descs + 400, "fill");
+  h.run(20);
+  h.read(REG_FREE_COUNT);
+  h.read(REG_CNT_SFULL);
+  for (int burst = 0; burst < 20; burst++) {
+    h.mac_return(uint32_t(h.pick(1, 4)));
+    for (int i = 0; i < 6; i++) h.send(1 + uint32_t(h.pick(0, nq - 2)), 64, 100);
+    h.run(uint64_t(h.pick(1, 12)));
+  }
+  restore_credits(h);
+  h.settle();
+  h.read(REG_FREE_COUNT);
+  h.require_cover("status_store_full", 8);
+}
+
+// Disables, re-enables and cancels under traffic, then every entry must
+// come back and every walk must end
+JF_TEST(dr06_disable_race) {
+  h.reset();
+  uint32_t nq = queues_in_build();
+  h.knobs.deq_ready = 0.7;
+  for (int i = 0; i < 3000; i++) {
+    if (h.enq_waiting() < 4) h.send(uint32_t(h.pick(0, nq - 1)), uint32_t(h.pick(0, 2000)),
+                                    uint32_t(h.pick(0, 500)) + uint32_t(i / 4));
+    if (h.axi_idle() && h.chance(0.05)) {
+      uint32_t q = uint32_t(h.pick(0, nq - 1));
+      h.axi_write(REG_QSEL, q);
+      h.axi_write(REG_QCTRL, h.chance(0.5) ? 1 : 0);
+      if (h.chance(0.3)) h.axi_write(REG_QCTRL, h.chance(0.5) ? 1 : 0);
+    }
+    h.tick();
+  }
+  h.settle();
+  for (uint32_t q = 0; q < nq; q++) enable_queue(h, q);
+  h.settle();
+  uint32_t free_count = h.read(REG_FREE_COUNT);
+  expect(h, free_count == uint32_t(build_sizes().descs), "store entries leaked after disables");
+  h.require_cover("disable_flush", 5);
+  h.require_cover("enable_held");
+}
+
+// A push followed at once by a pop, with head arrivals and pops interleaved
+JF_TEST(dr07_push_then_pop) {
+  h.reset();
+  uint32_t nq = queues_in_build();
+  for (int i = 0; i < 4000; i++) {
+    uint32_t q = uint32_t(h.pick(0, nq - 1));
+    for (int tries = 0; tries < 8 && !h.model().queue(q).fifo.empty(); tries++)
+      q = uint32_t(h.pick(0, nq - 1));
+    h.send(q, 64, uint32_t(i));
+    while (h.enq_waiting() > 1) h.tick();
+    h.run(h.pick(0, 2));
+  }
+  h.settle();
+  h.require_cover("op_pop_after_push", 100);
+}
+
+// The walker keeps going while pops run at full rate
+JF_TEST(dr08_walker_progress) {
+  h.reset();
+  uint32_t nq     = queues_in_build();
+  uint32_t victim = nq - 1;
+  uint32_t depth  = SMALL_BUILD ? 12 : 2000;
+  h.qwrite(victim, REG_QCTRL, 7 << 8);
+  enable_queue(h, victim, 7);
+  h.set_policy(POL_SP);
+  h.qwrite(victim, REG_QCTRL, 1 | (7 << 8));
+  for (uint32_t i = 0; i < depth; i++) h.send(victim, 64);
+  h.run_until([&] { return h.enq_waiting() == 0; }, depth * 4 + 200, "victim backlog");
+  for (int i = 0; i < 400; i++) h.send(uint32_t(i % (nq - 1)), 64);
+  h.run(30);
+  h.qwrite(victim, REG_QCTRL, 7 << 8);
+  h.settle();
+  char line[160];
+  snprintf(line, sizeof(line), "walk_wait test=%s entries=%u cycles=%llu", h.test_name.c_str(),
+           depth, (unsigned long long)h.model().max_walk_wait);
+  h.metric(line);
+  h.require_cover("recheck");
+}
+
+// Keys of a deep SRPT queue saturate below half the window
+JF_TEST(dr11_srpt_saturation) {
+  h.reset();
+  h.set_policy(POL_SRPT);
+  exhaust_credits(h, 0);
+  uint32_t depth = SMALL_BUILD ? 30 : 200;
+  for (uint32_t i = 0; i < depth; i++) h.send(1, 16383);
+  h.run_until([&] { return h.enq_waiting() == 0; }, depth * 4 + 200, "deep queue");
+  h.mac_return(2);
+  h.run(40);
+  h.send(2, 64);
+  h.send(3, 640);
+  h.run(40);
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  restore_credits(h);
+  h.settle();
+  std::vector<uint32_t> order;
+  for (auto &p : h.model().pop_log) order.push_back(p.queue);
+  expect(h, order.size() >= 2 && order[0] == 2 && order[1] == 3,
+         "small SRPT jobs did not overtake a deep queue");
+}
+
+// A WFQ queue idle while the others moved its old tag far behind starts
+// at the base when it returns
+JF_TEST(dr12_wfq_idle_return) {
+  h.reset();
+  h.set_policy(POL_WFQ);
+  for (uint32_t q = 2; q < 5; q++) h.qwrite(q, REG_QCOST, 64);
+  for (int i = 0; i < 20; i++) h.send(1, 64);
+  h.settle();
+  for (int i = 0; i < 3000; i++) {
+    h.send(2 + uint32_t(i % 3), 64);
+    while (h.enq_waiting() > 4) h.tick();
+  }
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  h.send(1, 64);
+  for (int i = 0; i < 40; i++) h.send(2 + uint32_t(i % 3), 64);
+  h.settle();
+  auto &log        = h.model().pop_log;
+  int32_t distance = 0x10000;
+  for (auto &p : log) {
+    if (p.queue == 1) {
+      distance = sdiff16(p.key, log.front().key);
+      break;
+    }
+  }
+  expect(h, distance <= 3 * 4096, "a WFQ queue returning from idle waited behind the others");
+}
+
+// Free entries plus queued descriptors account for the whole store
+JF_TEST(dr13_free_accounting) {
+  h.reset();
+  uint32_t nq = queues_in_build();
+  exhaust_credits(h, 0);
+  uint32_t sent = 0;
+  for (uint32_t q = 1; q < nq; q++) {
+    for (int i = 0; i < 3; i++, sent++) h.send(q, 64);
+  }
+  h.run_until([&] { return h.enq_waiting() == 0; }, 400, "beats");
+  h.run(20);
+  uint32_t free_count = h.read(REG_FREE_COUNT);
+  expect(h, free_count + sent == uint32_t(build_sizes().descs), "FREE_COUNT plus queued is not the store size");
+  disable_queue(h, 1);
+  h.run(100);
+  h.read(REG_FREE_COUNT);
+  restore_credits(h);
+  h.settle();
+  enable_queue(h, 1);
+  free_count = h.read(REG_FREE_COUNT);
+  expect(h, free_count == uint32_t(build_sizes().descs), "FREE_COUNT did not return to the store size");
+}
+
+// Per-queue register accesses keep a bounded latency under full traffic
+JF_TEST(dr14_reg_under_traffic) {
+  h.reset();
+  uint32_t nq = queues_in_build();
+  uint64_t worst = 0;
+  for (int i = 0; i < 200; i++) {
+    for (int k = 0; k < 30; k++) h.send(uint32_t(h.pick(0, nq - 1)), 64, uint32_t(i));
+    uint32_t q = uint32_t(h.pick(0, nq - 1));
+    h.write(REG_QSEL, q);
+    uint64_t start = h.cycle;
+    AxiHandle op   = h.chance(0.5) ? h.axi_read(REG_QDEPTH) : h.axi_write(REG_QCAP, 0xFFFF);
+    h.run_until([&] { return op->done; }, 400, "per-queue access");
+    worst = std::max<uint64_t>(worst, op->response_cycle - start);
+  }
+  h.settle();
+  char line[128];
+  snprintf(line, sizeof(line), "register_latency_max test=%s cycles=%llu", h.test_name.c_str(),
+           (unsigned long long)worst);
+  h.metric(line);
+  expect(h, worst <= 24, "a per-queue access under full traffic took more than 24 cycles");
+}
+
+// ============================================================================
+// Second review cases
+// ============================================================================
+
+JF_TEST(sr1_host_order) {
+  h.reset();
+  exhaust_credits(h, 0);
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  h.send(1, 64, 100);
+  h.send(2, 64, 50);
+  h.send(3, 64, 20);
+  h.run(40);
+  restore_credits(h);
+  h.settle();
+  std::vector<uint32_t> order;
+  for (auto &p : h.model().pop_log) order.push_back(p.queue);
+  expect(h, order == std::vector<uint32_t>({3, 2, 1}), "host ranks 100, 50, 20 did not leave as C, B, A");
+}
+
+JF_TEST(sr2_wfq_alternate) {
+  h.reset();
+  h.set_policy(POL_WFQ);
+  exhaust_credits(h, 0);
+  uint32_t depth = SMALL_BUILD ? 24 : 1000;
+  for (uint32_t i = 0; i < depth; i++) h.send(1, 64);
+  h.run_until([&] { return h.enq_waiting() == 0; }, depth * 4 + 200, "backlog of A");
+  h.run(20);
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  restore_credits(h);
+  for (uint32_t i = 0; i < depth; i++) {
+    h.send(2, 64);
+    while (h.enq_waiting() > 4) h.tick();
+  }
+  h.settle();
+  size_t first_b = 0;
+  auto &log      = h.model().pop_log;
+  while (first_b < log.size() && log[first_b].queue != 2) first_b++;
+  size_t run = 0, worst = 0;
+  for (size_t i = first_b; i < log.size(); i++) {
+    if (log[i].queue == 1 && i + 1 < log.size()) {
+      run++;
+      worst = std::max(worst, run);
+    } else {
+      run = 0;
+    }
+    if (i > first_b + depth / 2) break;
+  }
+  char line[128];
+  snprintf(line, sizeof(line), "wfq_longest_run test=%s pops=%zu", h.test_name.c_str(), worst);
+  h.metric(line);
+  expect(h, worst <= 3, "WFQ queue A won a long run of pops against B at equal weight");
+}
+
+JF_TEST(sr3_sp_idle_return) {
+  h.reset();
+  h.set_policy(POL_SP);
+  uint32_t nq = queues_in_build();
+  for (uint32_t q = 0; q < nq; q++) h.qwrite(q, REG_QCTRL, 1 | (2 << 8));
+  h.send(1, 64);
+  h.settle();
+  for (int i = 0; i < 6000; i++) {
+    h.send(2 + uint32_t(i % 3), 64);
+    while (h.enq_waiting() > 4) h.tick();
+  }
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  h.send(1, 64);
+  for (int i = 0; i < 60; i++) h.send(2 + uint32_t(i % 3), 64);
+  h.settle();
+  // Rounds already queued in the other queues are served first, thousands of
+  // rounds behind would show as a large distance
+  auto &log = h.model().pop_log;
+  int32_t distance = 0x1000;
+  for (auto &p : log) {
+    if (p.queue == 1) {
+      distance = sdiff13(p.key & 0x1FFF, log.front().key & 0x1FFF);
+      break;
+    }
+  }
+  char line[128];
+  snprintf(line, sizeof(line), "sp_return_rounds test=%s rounds=%d", h.test_name.c_str(), distance);
+  h.metric(line);
+  expect(h, distance >= 0 && distance <= 8, "an SP queue back from idle was not served in the next round");
+}
+
+JF_TEST(sr4_srpt_remaining) {
+  h.reset();
+  h.set_policy(POL_SRPT);
+  exhaust_credits(h, 0);
+  for (int i = 0; i < 10; i++) h.send(1, 64);
+  for (int i = 0; i < 5; i++) h.send(2, 64);
+  h.run(60);
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  restore_credits(h);
+  h.settle();
+  size_t last_a = 0, last_b = 0;
+  auto &log     = h.model().pop_log;
+  for (size_t i = 0; i < log.size(); i++) {
+    if (log[i].queue == 1) last_a = i;
+    if (log[i].queue == 2) last_b = i;
+  }
+  expect(h, last_b < last_a, "SRPT queue B with less remaining work did not finish first");
+}
+
+// Store entries of a disabled low-priority queue come back while higher
+// classes keep the port busy, and its re-enable completes at once
+JF_TEST(sr6_sp_disable_reclaim) {
+  h.reset();
+  h.set_policy(POL_SP);
+  uint32_t nq     = queues_in_build();
+  uint32_t victim = nq - 1;
+  uint32_t depth  = SMALL_BUILD ? 14 : 1500;
+  uint32_t busy   = SMALL_BUILD ? 10 : 200;
+  h.qwrite(victim, REG_QCTRL, 1 | (7 << 8));
+
+  // Class 0 queues stay backlogged from here on
+  auto feed = [&] {
+    if (h.enq_waiting() < 2 && h.model().queued() < uint64_t(busy) + depth)
+      h.send(uint32_t(h.pick(0, nq - 2)), 64);
+  };
+  auto run_fed = [&](const std::function<bool()> &done, uint64_t limit, const char *what) {
+    for (uint64_t i = 0; i < limit && !done(); i++) {
+      feed();
+      h.tick();
+    }
+    if (!done()) h.fail("timed out waiting for %s", what);
+  };
+  h.knobs.deq_ready = 0.0;
+  for (uint32_t i = 0; i < busy; i++) h.send(i % (nq - 1), 64);
+  for (uint32_t i = 0; i < depth; i++) h.send(victim, 64);
+  h.run_until([&] { return h.enq_waiting() == 0; }, (busy + depth) * 4 + 200, "backlog");
+  h.run(20);
+  h.knobs.deq_ready = 1.0;
+  for (int i = 0; i < 200; i++) {
+    feed();
+    h.tick();
+  }
+  h.write(REG_QSEL, victim);
+  uint32_t queued_before = uint32_t(h.model().queue(victim).fifo.size());
+  uint32_t before        = h.read(REG_FREE_COUNT);
+  AxiHandle off          = h.axi_write(REG_QCTRL, 7 << 8);
+  run_fed([&] { return off->done; }, 200, "disable");
+  uint64_t issued = h.cycle;
+  AxiHandle on    = h.axi_write(REG_QCTRL, 1 | (7 << 8));
+  run_fed([&] { return on->done; }, 200, "re-enable");
+  char line[160];
+  snprintf(line, sizeof(line), "reenable_response test=%s cycles=%llu queued=%u",
+           h.test_name.c_str(), (unsigned long long)(on->response_cycle - issued), queued_before);
+  h.metric(line);
+  expect(h, queued_before * 2 >= depth, "the victim queue drained before its disable, so the test lost its point");
+  expect(h, on->response_cycle - issued <= 24, "re-enable during the walk did not complete at once");
+  AxiHandle ctrl = h.axi_read(REG_QCTRL);
+  bool held      = h.model().queue(victim).held_enable;
+  run_fed([&] { return ctrl->done; }, 200, "QCTRL read");
+  if (held) expect(h, (ctrl->rdata & 2) != 0, "QCTRL.PENDING not set while the enable is held");
+  run_fed([&] { return h.model().queue(victim).enabled; }, depth + 400, "held enable");
+  AxiHandle free_read = h.axi_read(REG_FREE_COUNT);
+  run_fed([&] { return free_read->done; }, 200, "FREE_COUNT read");
+  expect(h, free_read->rdata + 4 >= before + queued_before,
+         "FREE_COUNT did not recover after the disable");
+  for (int i = 0; i < 4; i++) h.send(victim, 64);
+  h.settle();
+  h.require_cover("enable_held");
+  h.require_cover("enable_after_walk");
+}
+
+// ============================================================================
+// Registers
+// ============================================================================
+
+JF_TEST(reg_reset_values) {
+  h.reset(4, false);
+  const uint32_t globals[] = {REG_ID,         REG_STATUS,       REG_CONTROL,      REG_POLICY,
+                              REG_QUEUE_COUNT, REG_CREDIT_LIMIT, REG_CREDIT_BAL,   REG_WFQ_SHIFT,
+                              REG_WINDOW_BASE, REG_ERROR,        REG_FREE_COUNT,   REG_TREE_COUNT,
+                              REG_CNT_ACCEPTED, REG_CNT_QFULL,   REG_CNT_SFULL,    REG_CNT_BADQ,
+                              REG_CNT_DISABLED, REG_CNT_POPS,    REG_CNT_STALE,    REG_CNT_CLAMPS,
+                              REG_CNT_FLUSHED, REG_QSEL};
+  for (uint32_t addr : globals) h.read(addr);
+  expect(h, h.read(REG_ID) == ID_VALUE, "ID");
+  expect(h, h.read(REG_STATUS) == 1, "STATUS reset value");
+  expect(h, h.read(REG_CREDIT_LIMIT) == 1024, "CREDIT_LIMIT reset value");
+  expect(h, h.read(REG_CREDIT_BAL) == 1024, "CREDIT_BAL reset value");
+  expect(h, h.read(REG_FREE_COUNT) == uint32_t(build_sizes().descs), "FREE_COUNT reset value");
+  std::vector<uint32_t> queues;
+  uint32_t nq = queues_in_build();
+  if (SMALL_BUILD) {
+    for (uint32_t q = 0; q < nq; q++) queues.push_back(q);
+  } else {
+    queues = {0, 1, 2, 4095, 8191, 12000, 16382, 16383};
+  }
+  for (uint32_t q : queues) {
+    h.write(REG_QSEL, q);
+    expect(h, h.read(REG_QCTRL) == 0x001, "QCTRL reset value");
+    expect(h, h.read(REG_QCOST) == 1, "QCOST reset value");
+    expect(h, h.read(REG_QBUDGET) == 0, "QBUDGET reset value");
+    expect(h, h.read(REG_QCAP) == 0xFFFF, "QCAP reset value");
+    expect(h, h.read(REG_QDEPTH) == 0, "QDEPTH reset value");
+    expect(h, h.read(REG_QDROPS) == 0, "QDROPS reset value");
+    expect(h, h.read(REG_QPOPS) == 0, "QPOPS reset value");
+  }
+}
+
+JF_TEST(reg_read_write) {
+  h.reset();
+  h.write(REG_CONTROL, 0xFFFFFFFE);
+  h.read(REG_CONTROL);
+  h.write(REG_WFQ_SHIFT, 0x1F);
+  h.read(REG_WFQ_SHIFT);
+  h.write(REG_WFQ_SHIFT, 3);
+  h.read(REG_WFQ_SHIFT);
+  h.write_quiet(REG_QUEUE_COUNT, 5);
+  h.read(REG_QUEUE_COUNT);
+  h.write_quiet(REG_QUEUE_COUNT, 0x7FFF);
+  h.read(REG_QUEUE_COUNT);
+  h.write_quiet(REG_QUEUE_COUNT, 0xFFFF8003);
+  h.read(REG_QUEUE_COUNT);
+  h.write_quiet(REG_QUEUE_COUNT, 16384);
+  h.read(REG_QUEUE_COUNT);
+  h.write(REG_CREDIT_LIMIT, 0x7FFFF);
+  h.read(REG_CREDIT_LIMIT);
+  h.read(REG_CREDIT_BAL);
+  h.write(REG_CREDIT_LIMIT, 1024);
+  h.read(REG_CREDIT_BAL);
+  h.write(REG_QSEL, 0xFFFFC003);
+  h.read(REG_QSEL);
+  uint32_t nq = queues_in_build();
+  for (uint32_t q : {uint32_t(0), nq - 1, nq / 2}) {
+    h.write(REG_QSEL, q);
+    h.write(REG_QCOST, 0xFFFFFFFF);
+    h.read(REG_QCOST);
+    h.write(REG_QBUDGET, 0x12345678);
+    h.read(REG_QBUDGET);
+    h.write(REG_QCAP, 0xABCD0007);
+    h.read(REG_QCAP);
+    h.write(REG_QCTRL, 0xFFFFFFFF);
+    h.read(REG_QCTRL);
+    h.write(REG_QCTRL, 0x301);
+    h.read(REG_QCTRL);
+    h.write(REG_QDEPTH, 55);
+    h.read(REG_QDEPTH);
+    h.write(REG_QDROPS, 55);
+    h.read(REG_QDROPS);
+    h.write(REG_QPOPS, 55);
+    h.read(REG_QPOPS);
+  }
+  const uint32_t read_only[] = {REG_ID,         REG_STATUS,       REG_CREDIT_BAL,
+                                REG_WINDOW_BASE, REG_FREE_COUNT,  REG_TREE_COUNT,
+                                REG_CNT_ACCEPTED, REG_CNT_POPS,   REG_CNT_FLUSHED};
+  for (uint32_t addr : read_only) {
+    expect(h, h.write(addr, 0x5A5A5A5A) == 0, "write to a read-only register not answered OKAY");
+    h.read(addr);
+  }
+  for (int i = 0; i < 50; i++) h.send(uint32_t(h.pick(0, 15)), 100);
+  h.settle();
+}
+
+JF_TEST(reg_slverr) {
+  h.reset();
+  for (uint32_t strb : {0x0u, 0x1u, 0x3u, 0x7u, 0xEu, 0x8u}) {
+    expect(h, h.write(REG_WFQ_SHIFT, 5, strb) == 2, "partial strobe not answered SLVERR");
+    h.read(REG_WFQ_SHIFT);
+    h.write(REG_QSEL, 1);
+    expect(h, h.write(REG_QCOST, 9, strb) == 2, "partial strobe not answered SLVERR");
+    h.read(REG_QCOST);
+  }
+  const uint32_t unmapped[] = {0x030, 0x034, 0x038, 0x03C, 0x064, 0x070, 0x07C,
+                               0x0A0, 0x0FC, 0x100, 0x800, 0xFFC};
+  for (uint32_t addr : unmapped) {
+    int resp = 0;
+    uint32_t data = h.read(addr, &resp);
+    expect(h, resp == 2 && data == 0, "unmapped read not answered zero with SLVERR");
+    expect(h, h.write(addr, 0xFFFFFFFF) == 2, "unmapped write not answered SLVERR");
+  }
+  for (uint32_t qsel : {queues_in_build(), 16384u, 0xFFFFFFFFu}) {
+    h.write(REG_QSEL, qsel);
+    for (uint32_t addr = REG_QCTRL; addr <= REG_QPOPS; addr += 4) {
+      int resp = 0;
+      h.read(addr, &resp);
+      expect(h, resp == 2, "per-queue read beyond the queues not answered SLVERR");
+      expect(h, h.write(addr, 1) == 2, "per-queue write beyond the queues not answered SLVERR");
+    }
+  }
+  for (int i = 0; i < 30; i++) h.send(uint32_t(h.pick(0, 7)), 100);
+  h.settle();
+}
+
+// Three stale entries on one queue, then the block-wide stale limit
+JF_TEST(reg_w1c_enable_refused) {
+  h.reset();
+  h.write(REG_POLICY, 7);
+  expect(h, (h.read(REG_ERROR) & 1) == 1, "ERROR.POLICY not set by a refused POLICY write");
+  h.write(REG_ERROR, 2);
+  expect(h, (h.read(REG_ERROR) & 1) == 1, "ERROR.POLICY cleared by a write of the other bit");
+  h.write(REG_ERROR, 0);
+  h.write(REG_ERROR, 1);
+  expect(h, h.read(REG_ERROR) == 0, "ERROR.POLICY not cleared by writing one");
+
+  exhaust_credits(h, 0);
+  auto make_stale = [&](uint32_t q, int count) {
+    for (int k = 0; k < count; k++) {
+      h.send(q, 64);
+      h.run(30);
+      disable_queue(h, q);
+      h.qwrite(q, REG_QCTRL, 1);
+      h.run_until([&] { return !h.model().queue(q).flushing; }, 400, "walk");
+      h.run(10);
+    }
+  };
+  make_stale(1, 3);
+  h.send(1, 64);
+  h.run(30);
+  disable_queue(h, 1);
+  h.run_until([&] { return !h.model().queue(1).flushing; }, 400, "walk");
+  h.qwrite(1, REG_QCTRL, 1);
+  expect(h, (h.read(REG_QCTRL) & 1) == 0, "enable with three stale entries took effect");
+  expect(h, (h.read(REG_ERROR) & 2) == 2, "ERROR.ENABLE not set by a refused enable");
+  h.write(REG_ERROR, 2);
+  expect(h, (h.read(REG_ERROR) & 2) == 0, "ERROR.ENABLE not cleared by writing one");
+
+  uint32_t limit = uint32_t(build_sizes().stale_limit());
+  if (SMALL_BUILD) {
+    make_stale(2, 3);
+    uint32_t q = 3;
+    h.send(q, 64);
+    h.run(30);
+    disable_queue(h, q);
+    h.run_until([&] { return !h.model().queue(q).flushing; }, 400, "walk");
+    h.read(REG_QCTRL);
+    h.qwrite(q, REG_QCTRL, 1);
+    expect(h, h.model().stale_total() < limit || (h.read(REG_QCTRL) & 1) == 0,
+           "enable at the block stale limit took effect");
+  }
+  h.require_cover("enable_refused");
+  restore_credits(h);
+  h.settle();
+  h.read(REG_CNT_STALE);
+  for (uint32_t q = 1; q < 4; q++) enable_queue(h, q);
+  h.settle();
+}
+
+JF_TEST(reg_drain_policy) {
+  h.reset();
+  for (int i = 0; i < 40; i++) h.send(uint32_t(i % 4), 1500, uint32_t(i));
+  h.knobs.deq_ready = 0.2;
+  h.run(30);
+  h.write(REG_POLICY, POL_WFQ);
+  expect(h, h.read(REG_POLICY) == POL_HOST, "POLICY changed without a drain");
+  h.write_quiet(REG_CONTROL, 1);
+  expect(h, (h.read(REG_STATUS) & 6) == 4, "STATUS with DRAIN set and traffic queued");
+  for (int i = 0; i < 10; i++) h.send(uint32_t(i % 4), 64);
+  h.run(20);
+  h.write(REG_POLICY, POL_WFQ);
+  h.knobs.deq_ready = 1.0;
+  h.run_until([&] { return h.model().drained_now() && h.enq_waiting() == 0; }, 20000, "drain");
+  h.run(20);
+  expect(h, (h.read(REG_STATUS) & 6) == 6, "STATUS.DRAINED not set");
+  h.write(REG_POLICY, 5);
+  expect(h, h.read(REG_POLICY) == POL_HOST, "POLICY took a value outside the five");
+  h.write(REG_ERROR, 3);
+  h.write(REG_POLICY, POL_WFQ);
+  expect(h, h.read(REG_POLICY) == POL_WFQ, "POLICY write refused while drained");
+  expect(h, h.read(REG_ERROR) == 0, "ERROR set by an accepted POLICY write");
+  h.write_quiet(REG_CONTROL, 0);
+  for (int i = 0; i < 40; i++) h.send(uint32_t(i % 4), 500);
+  h.settle();
+  for (uint32_t policy : {POL_SP, POL_EDF, POL_SRPT, POL_HOST}) {
+    h.set_policy(policy);
+    for (int i = 0; i < 40; i++) h.send(uint32_t(i % 4), 500, uint32_t(h.pick(0, 9999)));
+    h.settle();
+  }
+}
+
+JF_TEST(reg_counters) {
+  h.reset(4, false);
+  uint32_t nq = queues_in_build();
+  for (int i = 0; i < 10; i++) h.send(0, 64);
+  h.qwrite(1, REG_QCAP, 2);
+  exhaust_credits(h, 2);
+  for (int i = 0; i < 5; i++) h.send(1, 64);
+  h.send(nq, 64);
+  h.send(3, 64, 0, 1);
+  flush_sends(h);
+  disable_queue(h, 4);
+  h.send(4, 64);
+  flush_sends(h);
+  h.write_quiet(REG_QUEUE_COUNT, 2);
+  h.send(3, 64);
+  flush_sends(h);
+  h.write_quiet(REG_QUEUE_COUNT, 16384);
+  h.run(40);
+  for (uint32_t addr = REG_CNT_ACCEPTED; addr <= REG_CNT_FLUSHED; addr += 4) h.read(addr);
+  expect(h, h.read(REG_CNT_QFULL) == 3, "CNT_QFULL after three beats over the cap");
+  expect(h, h.read(REG_CNT_BADQ) == 3, "CNT_BADQ after three bad beats");
+  expect(h, h.read(REG_CNT_DISABLED) == 1, "CNT_DISABLED after one beat to a disabled queue");
+  for (uint32_t q = 0; q < std::min<uint32_t>(nq, 5); q++) {
+    h.write(REG_QSEL, q);
+    h.read(REG_QDROPS);
+    h.read(REG_QPOPS);
+    h.read(REG_QDEPTH);
+  }
+  disable_queue(h, 1);
+  h.run(60);
+  restore_credits(h);
+  h.settle();
+  for (uint32_t addr = REG_CNT_ACCEPTED; addr <= REG_CNT_FLUSHED; addr += 4) h.read(addr);
+  expect(h, h.read(REG_CNT_FLUSHED) == 2, "CNT_FLUSHED after flushing two descriptors");
+  h.write(REG_QSEL, 1);
+  expect(h, h.read(REG_QDROPS) == 5, "QDROPS of a queue with three rejects and two flushed");
+  h.write(REG_QSEL, 0);
+  expect(h, h.read(REG_QPOPS) == 10, "QPOPS after ten descriptors");
+}
+
+JF_TEST(reg_concurrent) {
+  h.reset();
+  h.parallel_axi = true;
+  uint32_t nq = queues_in_build();
+  for (int i = 0; i < 200; i++) {
+    if (h.enq_waiting() < 3) h.send(uint32_t(h.pick(0, nq - 1)), 64, uint32_t(i));
+    const uint32_t reads[] = {REG_ID, REG_STATUS, REG_CNT_ACCEPTED, REG_TREE_COUNT, REG_QSEL,
+                              REG_CREDIT_BAL, REG_WFQ_SHIFT, REG_FREE_COUNT};
+    AxiHandle w = h.axi_write(REG_WFQ_SHIFT, uint32_t(h.pick(0, 15)), 0xF, true);
+    AxiHandle r = h.axi_read(reads[h.pick(0, 7)], true);
+    h.run_until([&] { return w->done && r->done; }, 200, "concurrent accesses");
+  }
+  h.settle();
+}
+
+// ============================================================================
+// Reset
+// ============================================================================
+
+JF_TEST(reset_first_cycle) {
+  h.strict_first_cycle = true;
+  h.probe_qsel         = 5 % queues_in_build();
+  h.reset(4, true);
+  expect(h, h.read(REG_QSEL) == h.probe_qsel, "write in the first cycle after INIT_DONE was lost");
+  h.settle();
+  h.reset(1, true);
+  h.settle();
+  h.reset(9, true);
+  h.settle();
+}
+
+JF_TEST(reset_mid_traffic) {
+  h.strict_first_cycle = true;
+  h.reset();
+  uint32_t nq = queues_in_build();
+  h.knobs.deq_ready = 0.6;
+  h.knobs.rsp_ready = 0.8;
+  for (int episode = 0; episode < 8; episode++) {
+    uint64_t length = h.pick(50, 900);
+    for (uint64_t i = 0; i < length; i++) {
+      if (h.enq_waiting() < 4) h.send(uint32_t(h.pick(0, nq - 1)), uint32_t(h.pick(0, 3000)),
+                                      uint32_t(h.pick(0, 3000)));
+      if (h.axi_idle() && h.chance(0.02)) {
+        h.axi_write(REG_QSEL, uint32_t(h.pick(0, nq - 1)));
+        h.axi_write(REG_QCTRL, h.chance(0.7) ? 1 : 0);
+        h.axi_read(REG_CNT_ACCEPTED);
+      }
+      h.tick();
+    }
+    h.probe_qsel = uint32_t(h.pick(0, nq - 1));
+    h.reset(int(h.pick(1, 6)), true);
+    expect(h, h.read(REG_QSEL) == h.probe_qsel, "write in the first cycle after INIT_DONE was lost");
+  }
+  h.settle();
+  expect(h, h.read(REG_FREE_COUNT) == uint32_t(build_sizes().descs), "store entries lost across resets");
+}
+
+// ============================================================================
+// Random regressions
+// ============================================================================
+
+struct RandomPlan {
+  int      policy      = POL_HOST;
+  uint64_t cycles      = 20000;
+  bool     resets      = true;
+  bool     policy_mix  = false;
+  uint32_t queues      = 0;
+};
+
+static void configure_policy(Harness &h, const RandomPlan &plan, int policy) {
+  h.set_policy(uint32_t(policy));
+  uint32_t nq = plan.queues;
+  for (uint32_t q = 0; q < std::min<uint32_t>(nq, 16); q++) {
+    if (policy == POL_SP) h.qwrite(q, REG_QCTRL, 1 | (uint32_t(h.pick(0, 7)) << 8));
+    if (policy == POL_WFQ) h.qwrite(q, REG_QCOST, uint32_t(h.chance(0.1) ? h.pick(1, 65535) : h.pick(1, 64)));
+    if (policy == POL_EDF) h.qwrite(q, REG_QBUDGET, uint32_t(h.pick(0, 3000)));
+  }
+  if (policy == POL_WFQ) h.write_quiet(REG_WFQ_SHIFT, uint32_t(h.pick(0, 6)));
+}
+
+static void random_run(Harness &h, RandomPlan plan) {
+  if (plan.queues == 0) plan.queues = queues_in_build();
+  if (plan.policy == POL_EDF) h.time_base = (uint64_t(0xFF00) << 6) + (uint64_t(h.pick(0, 3)) << 38);
+  h.reset();
+  int policy = plan.policy;
+  configure_policy(h, plan, policy);
+  uint64_t resets_seen = h.resets;
+  uint32_t center      = uint32_t(h.pick(0, 65535));
+  double   load        = 0.8;
+  for (uint64_t i = 0; i < plan.cycles; i++) {
+    // Phases of backpressure and credit starvation
+    if (i % 500 == 0) {
+      h.knobs.enq_valid = h.chance(0.5) ? 1.0 : 0.5;
+      h.knobs.rsp_ready = h.chance(0.5) ? 1.0 : 0.4 + 0.6 * h.chance(0.5);
+      h.knobs.deq_ready = h.chance(0.4) ? 1.0 : (h.chance(0.5) ? 0.6 : 0.15);
+      h.knobs.axi_valid = h.chance(0.5) ? 1.0 : 0.5;
+      h.knobs.axi_ready = h.chance(0.5) ? 1.0 : 0.5;
+      h.knobs.mac_mode  = h.chance(0.15) ? MAC_NONE : MAC_DELAY;
+      load              = h.chance(0.3) ? 1.0 : 0.5;
+    }
+    if (h.enq_waiting() < 3 && h.chance(load)) {
+      uint32_t q = uint32_t(h.chance(0.6) ? h.pick(0, 2) : h.pick(0, plan.queues - 1));
+      if (h.chance(0.01)) q = uint32_t(h.pick(plan.queues, 16383));
+      uint32_t length = uint32_t(h.chance(0.7) ? h.pick(0, 256) : h.pick(0, 16383));
+      uint32_t spread = h.chance(0.05) ? 60000 : 600;
+      uint32_t rank   = center + uint32_t(h.pick(0, spread));
+      h.send(q, length, rank & 0xFFFF, h.chance(0.005) ? uint32_t(h.pick(1, 15)) : 0);
+      if (h.chance(0.2)) center += uint32_t(h.pick(0, 40));
+    }
+    if (h.axi_idle() && h.chance(0.01)) {
+      uint32_t q = uint32_t(h.pick(0, plan.queues - 1));
+      uint32_t action = uint32_t(h.pick(0, 9));
+      h.axi_write(REG_QSEL, q);
+      uint32_t cls = uint32_t(h.pick(0, 7));
+      switch (action) {
+        case 0: h.axi_write(REG_QCTRL, cls << 8); break;
+        case 1: h.axi_write(REG_QCTRL, 1 | (cls << 8)); break;
+        case 2: h.axi_write(REG_QCAP, uint32_t(h.pick(0, 12))); break;
+        case 3: h.axi_write(REG_QCAP, 0xFFFF); break;
+        case 4: h.axi_write(REG_QCOST, uint32_t(h.pick(1, 200))); break;
+        case 5: h.axi_write(REG_QBUDGET, uint32_t(h.pick(0, 5000))); break;
+        case 6: h.axi_read(REG_QCTRL); h.axi_read(REG_QDEPTH); break;
+        case 7: h.axi_read(REG_QDROPS); h.axi_read(REG_QPOPS); break;
+        default: {
+          const uint32_t globals[] = {REG_STATUS,     REG_CREDIT_BAL,  REG_WINDOW_BASE,
+                                      REG_FREE_COUNT, REG_TREE_COUNT,  REG_CNT_ACCEPTED,
+                                      REG_CNT_POPS,   REG_CNT_STALE,   REG_CNT_CLAMPS,
+                                      REG_CNT_SFULL,  REG_CNT_FLUSHED, REG_ERROR};
+          h.axi_read(globals[h.pick(0, 11)]);
+          break;
+        }
+      }
+    }
+    if (h.axi_idle() && h.chance(0.0003)) {
+      h.write_quiet(REG_QUEUE_COUNT, uint32_t(h.pick(1, plan.queues)));
+      h.write_quiet(REG_QUEUE_COUNT, 16384);
+    }
+    if (plan.policy_mix && h.axi_idle() && h.chance(0.0002)) {
+      policy = int(h.pick(0, 4));
+      configure_policy(h, plan, policy);
+    }
+    if (plan.resets && h.chance(0.0002)) {
+      h.reset(int(h.pick(1, 8)), true);
+    }
+    if (h.resets != resets_seen) {
+      resets_seen = h.resets;
+      configure_policy(h, plan, policy);
+    }
+    h.tick();
+  }
+  h.knobs      = Knobs();
+  h.settle(400000);
+  h.read(REG_FREE_COUNT);
+  h.read(REG_CNT_ACCEPTED);
+  h.read(REG_CNT_POPS);
+}
+
+JF_TEST(rand_host) { random_run(h, RandomPlan{POL_HOST}); }
+JF_TEST(rand_sp) { random_run(h, RandomPlan{POL_SP}); }
+JF_TEST(rand_wfq) { random_run(h, RandomPlan{POL_WFQ}); }
+JF_TEST(rand_edf) { random_run(h, RandomPlan{POL_EDF}); }
+JF_TEST(rand_srpt) { random_run(h, RandomPlan{POL_SRPT}); }
+JF_TEST(rand_mix) {
+  RandomPlan plan;
+  plan.policy_mix = true;
+  plan.cycles     = 40000;
+  random_run(h, plan);
+}
+JF_TEST(rand_full) {
+  RandomPlan plan;
+  plan.policy     = int(h.seed % 5);
+  plan.cycles     = 30000;
+  plan.queues     = 64;
+  random_run(h, plan);
+}
+
+}  // namespace jf

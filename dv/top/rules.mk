@@ -1,0 +1,76 @@
+# ============================================================================
+# rules.mk : top-level tests of jf_pifo_top against the reference model
+# ============================================================================
+
+TOP_CPP     := dv/model/jf_model.cpp dv/model/jf_checker.cpp dv/top/jf_harness.cpp \
+               dv/top/jf_tests.cpp dv/top/jf_figures.cpp
+TOP_HEADERS := dv/model/jf_model.h dv/model/jf_checker.h dv/top/jf_harness.h
+TOP_SVA     := $(wildcard dv/sva/*.sv)
+TOP_DEPS    := $(TOP_CPP) $(TOP_HEADERS) $(TOP_SVA) $(RTL_SOURCES) $(wildcard rtl/lib/*.v)
+
+TOP_VFLAGS  := --cc --exe --build --assert -j $(VERILATOR_JOBS) --x-assign unique \
+               --x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module jf_pifo_top \
+               -o Vjf_top -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top"
+
+top_files_full  := -f $(RTL_F_FULL)
+top_files_small := -f $(RTL_F_SMALL)
+top_cdef_full   :=
+top_cdef_small  := -CFLAGS -D$(SMALL_DEFINE)
+
+$(BUILD)/top/%/Vjf_top: $(TOP_DEPS)
+	@mkdir -p $(@D)
+	@echo "build $@"
+	@$(VERILATOR) $(TOP_VFLAGS) -Mdir $(@D) $(top_cdef_$*) $(top_files_$*) -y rtl $(TOP_SVA) \
+	  $(abspath $(TOP_CPP)) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+# ============================================================================
+# Test list
+# ============================================================================
+
+# Arguments: test, build, seed, time-out in seconds. Memories and registers
+# start from values drawn from the seed.
+define top_test
+TESTS += top_$(1)_$(2)_s$(3)
+TOP_TESTS += top_$(1)_$(2)_s$(3)
+top_$(1)_$(2)_s$(3)_DEPS    := $(BUILD)/top/$(2)/Vjf_top
+top_$(1)_$(2)_s$(3)_CMD     := $(BUILD)/top/$(2)/Vjf_top +test=$(1) +seed=$(3) \
+                               +verilator+rand+reset+2 +verilator+seed+$(3)
+top_$(1)_$(2)_s$(3)_TIMEOUT := $(4)
+endef
+
+TOP_TESTS :=
+
+TOP_SMALL_TESTS := corner_enq_last_pop corner_push_replace corner_key_wrap corner_flush_root \
+                   dr03_window_restart dr04_young_skip dr05_store_full_skew dr06_disable_race \
+                   dr07_push_then_pop dr08_walker_progress dr12_wfq_idle_return \
+                   dr13_free_accounting dr14_reg_under_traffic sr1_host_order sr3_sp_idle_return \
+                   sr4_srpt_remaining sr6_sp_disable_reclaim reg_reset_values reg_read_write \
+                   reg_slverr reg_w1c_enable_refused reg_drain_policy reg_counters reg_concurrent \
+                   reset_first_cycle reset_mid_traffic latency_idle
+TOP_SMALL_RANDOM := rand_host rand_sp rand_wfq rand_edf rand_srpt rand_mix
+TOP_FULL_TESTS  := corner_all_queues corner_push_replace_full dr08_walker_progress \
+                   dr11_srpt_saturation sr2_wfq_alternate sr5_sp_subtree_rate \
+                   sr6_sp_disable_reclaim rate_q4 rate_q64 rate_new_queue rate_lone \
+                   rate_same_path latency_idle fidelity_sp fidelity_edf reset_first_cycle \
+                   reg_reset_values
+
+$(foreach t,$(TOP_SMALL_TESTS),$(eval $(call top_test,$(t),small,1,300)))
+$(foreach t,$(TOP_SMALL_RANDOM),$(foreach s,1 2 3,$(eval $(call top_test,$(t),small,$(s),300))))
+$(foreach t,$(TOP_FULL_TESTS),$(eval $(call top_test,$(t),full,1,600)))
+$(eval $(call top_test,rand_full,full,1,600))
+$(eval $(call top_test,rand_full,full,2,600))
+
+# ============================================================================
+# Figures
+# ============================================================================
+
+# Prints the measured figures of the top-level tests after they ran, with the
+# largest enqueue-to-dequeue latency over all of them.
+TOP_LOGS := $(foreach t,$(TOP_TESTS),$(BUILD)/results/$(t).log)
+
+.PHONY: top-figures
+test-run: top-figures
+top-figures: $(foreach t,$(TOP_TESTS),$(BUILD)/results/$(t).result)
+	@grep -h '^METRIC' $(TOP_LOGS) 2>/dev/null | grep -v '^METRIC latency_max ' | sort -u || true
+	@cat $(TOP_LOGS) 2>/dev/null | awk '/^METRIC latency_max / { split($$4, v, "="); \
+	  if (v[2] + 0 > worst) worst = v[2] + 0 } END { print "METRIC latency_max all_top_tests cycles=" worst + 0 }'
