@@ -311,80 +311,174 @@ module jf_qm (
   // Enqueue pipeline
   // ==========================================================================
 
-  wire                   tbl_rd_en;
-  wire [         AW-1:0] tbl_rd_queue;
-  wire [      CFG_W-1:0] cfg_rd_data;
-  wire [       ST_W-1:0] st_rd_data;
-  wire                   cfg_wr_en;
-  wire                   st_wr_en;
-  wire                   rep_wr_en;
-  wire [         AW-1:0] tbl_wr_queue;
-  wire [      CFG_W-1:0] cfg_wr_data;
-  wire [       ST_W-1:0] st_wr_data;
-  wire [JF_ENQREP_W-1:0] rep_wr_data;
-  wire                   pay_wr_en;
-  wire [ JF_INDEX_W-1:0] pay_wr_index;
-  wire [   JF_PAY_W-1:0] pay_wr_data;
-  wire                   link_wr_en;
-  wire [ JF_INDEX_W-1:0] link_wr_index;
-  wire [  JF_NEXT_W-1:0] link_wr_next;
-  wire                   alloc_avail;
-  wire [ JF_INDEX_W-1:0] alloc_index;
-  wire                   alloc_take;
-  wire                   rsp_wr_en;
-  wire [      RSP_W-1:0] rsp_wr_data;
-  wire                   pipe_busy;
+  wire                      tbl_rd_en;
+  wire [            AW-1:0] tbl_rd_queue;
+  wire [         CFG_W-1:0] cfg_rd_data;
+  wire [          ST_W-1:0] st_rd_data;
+  wire                      cfg_wr_en;
+  wire                      st_wr_en;
+  wire                      rep_wr_en;
+  wire [            AW-1:0] tbl_wr_queue;
+  wire [         CFG_W-1:0] cfg_wr_data;
+  wire [          ST_W-1:0] st_wr_data;
+  wire [   JF_ENQREP_W-1:0] rep_wr_data;
+  wire                      pay_wr_en;
+  wire [    JF_INDEX_W-1:0] pay_wr_index;
+  wire [      JF_PAY_W-1:0] pay_wr_data;
+  wire                      link_wr_en;
+  wire [    JF_INDEX_W-1:0] link_wr_index;
+  wire [     JF_NEXT_W-1:0] link_wr_next;
+  wire                      alloc_avail;
+  wire [    JF_INDEX_W-1:0] alloc_index;
+  wire                      alloc_take;
+  wire                      rsp_wr_en;
+  wire [         RSP_W-1:0] rsp_wr_data;
+  wire                      front_busy;
+  wire                      commit_busy;
+  wire                      pipe_busy = front_busy || commit_busy;
+
+  // Handoff from E3 to the commit stage
+  wire                      dq_valid;
+  wire [            AW-1:0] dq_qaddr;
+  wire                      dq_stale;
+  wire                      dq_last;
+  wire [   JF_DEQREP_W-1:0] dq_deq;
+  wire [               1:0] e3_kind;
+  wire [            AW-1:0] e3_qaddr;
+  wire [      JF_QID_W-1:0] e3_qfield;
+  wire                      e3_real;
+  wire                      e3_bad;
+  wire [    JF_UNITS_W-1:0] e3_units;
+  wire [      JF_LEN_W-1:0] e3_len;
+  wire [   JF_HANDLE_W-1:0] e3_handle;
+  wire                      e3_write;
+  wire [JF_QOP_FIELD_W-1:0] e3_field;
+  wire [              31:0] e3_wdata;
+  wire [         CFG_W-1:0] e3_cfg_next;
+  wire [          ST_W-1:0] e3_st_next;
+  wire [   JF_DEQREP_W-1:0] e3_deq_next;
+  wire [    JF_COUNT_W-1:0] e3_occ_next;
+
+  // Commit bus inside the pipeline
+  wire                      cmt_st_wr;
+  wire                      cmt_cfg_wr;
+  wire                      cmt_rep_wr;
+  wire [            AW-1:0] cmt_qaddr;
+  wire [          ST_W-1:0] st_new;
+  wire [         CFG_W-1:0] cfg_new;
+  wire [   JF_ENQREP_W-1:0] rep_new;
 
   jf_qm_pipe u_pipe (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_kind         (in_kind),
+      .in_qaddr        (in_qaddr),
+      .in_beat         (s_enq_tdata),
+      .in_time         (time_ns),
+      .in_op_write     (in_op_write),
+      .in_op_field     (in_op_field),
+      .in_op_wdata     (in_op_wdata),
+      .regs_queue_count(regs_queue_count),
+      .qm_e0_valid     (qm_e0_valid),
+      .qm_e0_queue     (qm_e0_queue),
+      .qm_e0_len       (qm_e0_len),
+      .qm_e0_hrank     (qm_e0_hrank),
+      .qm_e0_time      (qm_e0_time),
+      .qm_e2_class     (qm_e2_class),
+      .qm_e2_cost      (qm_e2_cost),
+      .qm_e2_budget    (qm_e2_budget),
+      .tbl_rd_en       (tbl_rd_en),
+      .tbl_rd_queue    (tbl_rd_queue),
+      .cfg_rd_data     (cfg_rd_data),
+      .st_rd_data      (st_rd_data),
+      .aft_rep_data    (aft_rep_data),
+      .cfg_wr_en       (cfg_wr_en),
+      .st_wr_en        (st_wr_en),
+      .rep_wr_en       (rep_wr_en),
+      .tbl_wr_queue    (tbl_wr_queue),
+      .cfg_wr_data     (cfg_wr_data),
+      .st_wr_data      (st_wr_data),
+      .rep_wr_data     (rep_wr_data),
+      .aft_dec_valid   (aft_dec_valid),
+      .aft_dec_queue   (aft_dec_queue),
+      .aft_dec_stale   (aft_dec_stale),
+      .aft_dec_last    (aft_dec_last),
+      .aft_dec_deq     (aft_dec_deq),
+      .dq_valid        (dq_valid),
+      .dq_qaddr        (dq_qaddr),
+      .dq_stale        (dq_stale),
+      .dq_last         (dq_last),
+      .dq_deq          (dq_deq),
+      .e3_kind         (e3_kind),
+      .e3_qaddr        (e3_qaddr),
+      .e3_qfield       (e3_qfield),
+      .e3_real         (e3_real),
+      .e3_bad          (e3_bad),
+      .e3_units        (e3_units),
+      .e3_len          (e3_len),
+      .e3_handle       (e3_handle),
+      .e3_write        (e3_write),
+      .e3_field        (e3_field),
+      .e3_wdata        (e3_wdata),
+      .e3_cfg_next     (e3_cfg_next),
+      .e3_st_next      (e3_st_next),
+      .e3_deq_next     (e3_deq_next),
+      .e3_occ_next     (e3_occ_next),
+      .cmt_st_wr       (cmt_st_wr),
+      .cmt_cfg_wr      (cmt_cfg_wr),
+      .cmt_rep_wr      (cmt_rep_wr),
+      .cmt_qaddr       (cmt_qaddr),
+      .st_new          (st_new),
+      .cfg_new         (cfg_new),
+      .rep_new         (rep_new),
+      .init_done       (init_done),
+      .busy            (front_busy)
+  );
+
+  jf_qm_commit u_commit (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .in_kind             (in_kind),
-      .in_qaddr            (in_qaddr),
-      .in_beat             (s_enq_tdata),
-      .in_time             (time_ns),
-      .in_op_write         (in_op_write),
-      .in_op_field         (in_op_field),
-      .in_op_wdata         (in_op_wdata),
-      .regs_queue_count    (regs_queue_count),
       .regs_drain          (regs_drain),
-      .qm_e0_valid         (qm_e0_valid),
-      .qm_e0_queue         (qm_e0_queue),
-      .qm_e0_len           (qm_e0_len),
-      .qm_e0_hrank         (qm_e0_hrank),
-      .qm_e0_time          (qm_e0_time),
-      .qm_e2_class         (qm_e2_class),
-      .qm_e2_cost          (qm_e2_cost),
-      .qm_e2_budget        (qm_e2_budget),
+      .e3_kind             (e3_kind),
+      .e3_qaddr            (e3_qaddr),
+      .e3_qfield           (e3_qfield),
+      .e3_real             (e3_real),
+      .e3_bad              (e3_bad),
+      .e3_units            (e3_units),
+      .e3_len              (e3_len),
+      .e3_handle           (e3_handle),
+      .e3_write            (e3_write),
+      .e3_field            (e3_field),
+      .e3_wdata            (e3_wdata),
+      .e3_cfg_next         (e3_cfg_next),
+      .e3_st_next          (e3_st_next),
+      .e3_deq_next         (e3_deq_next),
+      .e3_occ_next         (e3_occ_next),
+      .dq_valid            (dq_valid),
+      .dq_qaddr            (dq_qaddr),
+      .dq_stale            (dq_stale),
+      .dq_last             (dq_last),
+      .dq_deq              (dq_deq),
       .qm_e4_valid         (qm_e4_valid),
       .qm_e4_commit        (qm_e4_commit),
       .qm_e4_head_pre      (qm_e4_head_pre),
       .rank_e4_wkey        (rank_e4_wkey),
-      .tbl_rd_en           (tbl_rd_en),
-      .tbl_rd_queue        (tbl_rd_queue),
-      .cfg_rd_data         (cfg_rd_data),
-      .st_rd_data          (st_rd_data),
-      .aft_rep_data        (aft_rep_data),
-      .cfg_wr_en           (cfg_wr_en),
-      .st_wr_en            (st_wr_en),
-      .rep_wr_en           (rep_wr_en),
-      .tbl_wr_queue        (tbl_wr_queue),
-      .cfg_wr_data         (cfg_wr_data),
-      .st_wr_data          (st_wr_data),
-      .rep_wr_data         (rep_wr_data),
+      .alloc_avail         (alloc_avail),
+      .alloc_index         (alloc_index),
+      .alloc_take          (alloc_take),
+      .cmt_st_wr           (cmt_st_wr),
+      .cmt_cfg_wr          (cmt_cfg_wr),
+      .cmt_rep_wr          (cmt_rep_wr),
+      .cmt_qaddr           (cmt_qaddr),
+      .st_new              (st_new),
+      .cfg_new             (cfg_new),
+      .rep_new             (rep_new),
       .pay_wr_en           (pay_wr_en),
       .pay_wr_index        (pay_wr_index),
       .pay_wr_data         (pay_wr_data),
       .link_wr_en          (link_wr_en),
       .link_wr_index       (link_wr_index),
       .link_wr_next        (link_wr_next),
-      .aft_dec_valid       (aft_dec_valid),
-      .aft_dec_queue       (aft_dec_queue),
-      .aft_dec_stale       (aft_dec_stale),
-      .aft_dec_last        (aft_dec_last),
-      .aft_dec_deq         (aft_dec_deq),
-      .alloc_avail         (alloc_avail),
-      .alloc_index         (alloc_index),
-      .alloc_take          (alloc_take),
       .qm_push_valid       (qm_push_valid),
       .qm_push_queue       (qm_push_queue),
       .qm_push_gen         (qm_push_gen),
@@ -409,8 +503,7 @@ module jf_qm (
       .qm_qop_rdata        (qm_qop_rdata),
       .rsp_wr_en           (rsp_wr_en),
       .rsp_wr_data         (rsp_wr_data),
-      .init_done           (init_done),
-      .busy                (pipe_busy)
+      .busy                (commit_busy)
   );
 
   assign qm_init_done      = init_done;
@@ -418,9 +511,9 @@ module jf_qm (
   assign qm_rep_queue      = tbl_rd_queue;
 
   // Commit bus to the tracker
-  assign qm_cmt_valid      = rep_wr_en && init_done;
-  assign qm_cmt_queue      = tbl_wr_queue;
-  assign qm_cmt_enq        = rep_wr_data;
+  assign qm_cmt_valid      = cmt_rep_wr;
+  assign qm_cmt_queue      = cmt_qaddr;
+  assign qm_cmt_enq        = rep_new;
   assign qm_cmt_link_valid = link_wr_en;
   assign qm_cmt_link_index = link_wr_index;
   assign qm_cmt_link_next  = link_wr_next;

@@ -420,7 +420,7 @@ void Bench::drive_early() {
     int field = static_cast<int>(rng_.below(5));
     op_.field = rng_.chance(k_.ctrl) ? qm::kCtrl : field == 1 ? qm::kCost : field == 2 ? qm::kBudget
               : field == 3 ? qm::kCap : qm::kDepth;
-    op_.write = rng_.chance(0.75);
+    op_.write = op_.field != qm::kDepth && rng_.chance(0.75);
     uint32_t noise = static_cast<uint32_t>(rng_.next()) & 0xFFFF0000u;
     switch (op_.field) {
       case qm::kCtrl: {
@@ -628,8 +628,15 @@ void Bench::issue_pop() {
     fail("pop of queue %d gen %d: stale %d from look-ahead, model %d", e.queue, e.gen, dut_stale, pop_.stale);
   }
   if (!pop_.stale) {
+    // One live entry per queue: a second entry of the current generation is
+    // a stale entry whose generation has come round again
+    int same = gen_count_[e.queue][e.gen];
+    if (same > 1) {
+      fail("queue %d has %d entries of its current generation %d, a stale one reads as live", e.queue, same, e.gen);
+      return;
+    }
     if (!model_.live_ok(e.queue)) {
-      fail("live entry of queue %d with no descriptor", e.queue);
+      fail("entry of queue %d generation %d reads as live, but the queue holds no descriptor", e.queue, e.gen);
       return;
     }
     uint64_t want_enq = model_.enq_word(e.queue);

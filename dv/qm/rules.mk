@@ -3,18 +3,25 @@
 # ============================================================================
 
 QM_RTL     := rtl/lib/jf_ram_1r1w.v rtl/lib/jf_fifo.v rtl/jf_qm_store.v rtl/jf_qm_free.v \
-              rtl/jf_qm_pipe.v rtl/jf_qm.v
+              rtl/jf_qm_pipe.v rtl/jf_qm_commit.v rtl/jf_qm.v
 QM_DV      := dv/sva/jf_qm_chk.sv dv/qm/jf_qm_tb.cpp
 QM_DEPS    := $(QM_RTL) $(QM_DV) dv/qm/jf_qm_model.h $(wildcard rtl/include/*.vh)
 QM_VFLAGS  := --cc --exe --build --assert -j $(VERILATOR_JOBS) --x-assign unique --x-initial unique \
               +incdir+rtl/include --top-module jf_qm -o Vjf_qm
 
-TESTS += qm_full qm_small
+TESTS += qm_full qm_small qm_stale_order
 
 qm_full_DEPS  := $(BUILD)/qm/full/Vjf_qm
 qm_full_CMD   := $(BUILD)/qm/full/Vjf_qm +seeds=1:4 +cycles=1000000
 qm_small_DEPS := $(BUILD)/qm/small/Vjf_qm
 qm_small_CMD  := $(BUILD)/qm/small/Vjf_qm +seeds=1:20 +cycles=300000
+
+# The stand-in tracker takes stale entries in any order, as the tree does by
+# key. The specification's limit of three stale entries a queue assumes they
+# leave in the order they were made, so this run finds a stale entry whose
+# generation has come round again.
+qm_stale_order_DEPS := $(BUILD)/qm/small/Vjf_qm
+qm_stale_order_CMD  := $(BUILD)/qm/small/Vjf_qm +seeds=1:4 +cycles=300000 +stale_any_order
 
 $(BUILD)/qm/full/Vjf_qm: $(QM_DEPS)
 	@mkdir -p $(@D)

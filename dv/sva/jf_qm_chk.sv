@@ -343,7 +343,7 @@ bind jf_qm jf_qm_chk u_qm_chk (
     .qm_dbg_queued(qm_dbg_queued),
     .rsp_owed(rsp_owed),
     .rsp_level(u_rsp_fifo.level),
-    .slot_kinds({u_pipe.e4_kind, u_pipe.e3_kind, u_pipe.e2_kind, u_pipe.e1_kind, u_pipe.e0_kind}),
+    .slot_kinds({u_commit.e4_kind, u_pipe.e3_kind, u_pipe.e2_kind, u_pipe.e1_kind, u_pipe.e0_kind}),
     .alloc_take(alloc_take),
     .alloc_avail(alloc_avail),
     .alloc_index(alloc_index),
@@ -355,7 +355,7 @@ bind jf_qm jf_qm_chk u_qm_chk (
     .pf_count(u_free.pf_count),
     .hold_level(u_free.u_hold.level),
     .never_used(u_free.never_used),
-    .stale_total(u_pipe.stale_total),
-    .stale_make(u_pipe.e4_flush),
-    .stale_pop(u_pipe.dq_stale_pop)
+    .stale_total(u_commit.stale_total),
+    .stale_make(u_commit.e4_flush),
+    .stale_pop(u_commit.dq_stale_pop)
 );
