@@ -93,8 +93,8 @@ module jf_rank (
   wire sp_mode = (regs_policy == JF_POL_SP);
   wire wfq_mode = (regs_policy == JF_POL_WFQ);
 
-  // Only the key, the kind and the clamped wide rank of an entering entry matter
-  wire [JF_ENTRY_W-JF_KEY_W-1:0] unused_op_fields = tree_op_entry[JF_ENTRY_KEY_LSB-1:0];
+  // The clamped wide rank carries everything the windows need of an entry
+  wire [JF_ENTRY_W-1:0] unused_op_entry = tree_op_entry;
 
   // EDF counts in 64 ns ticks over a 32-bit range of time_ns
   wire [JF_TIME_W-JF_WKEY_W-1:0] unused_time_bits = {
@@ -118,7 +118,6 @@ module jf_rank (
       .tree_op_valid    (tree_op_valid),
       .tree_op_ready    (tree_op_ready),
       .tree_op_kind     (tree_op_kind),
-      .enter_key        (tree_op_entry[JF_ENTRY_KEY_LSB+:JF_KEY_W]),
       .tree_pop_entry   (tree_pop_entry),
       .tree_first_valid (tree_first_valid),
       .tree_first_entry (tree_first_entry),

@@ -9,7 +9,6 @@ module jf_rank_window (
     tree_op_valid,
     tree_op_ready,
     tree_op_kind,
-    enter_key,
     tree_pop_entry,
     tree_first_valid,
     tree_first_entry,
@@ -32,7 +31,6 @@ module jf_rank_window (
   input  wire                            tree_op_valid;
   input  wire                            tree_op_ready;
   input  wire [JF_OP_W-1:0]              tree_op_kind;
-  input  wire [JF_KEY_W-1:0]             enter_key;
   input  wire [JF_ENTRY_W-1:0]           tree_pop_entry;
   input  wire                            tree_first_valid;
   input  wire [JF_ENTRY_W-1:0]           tree_first_entry;
@@ -69,56 +67,75 @@ module jf_rank_window (
   // Global window
   // ==========================================================================
 
-  reg [JF_WKEY_W-1:0] base_q;
-  reg [JF_WKEY_W-1:0] high_q;
+  // The clamped rank of an entering entry arrives late, so it is registered
+  // as it is, beside the value it must be compared with, and the min or max
+  // is taken at the start of the next cycle. Every live key and every clamped
+  // entering key lie within 2^15 of each other here, so the low 16 bits decide
+  // the 32-bit compares exactly.
+  reg [JF_WKEY_W-1:0] base_new;
+  reg [JF_WKEY_W-1:0] base_old;
+  reg base_pick;
+  reg [JF_WKEY_W-1:0] high_new;
+  reg [JF_WKEY_W-1:0] high_old;
+  reg high_pick;
+
+  wire [JF_KEY_W-1:0] base_gap = base_new[JF_KEY_W-1:0] - base_old[JF_KEY_W-1:0];
+  wire [JF_KEY_W-1:0] high_gap = high_new[JF_KEY_W-1:0] - high_old[JF_KEY_W-1:0];
+  wire high_raised = !high_gap[JF_KEY_W-1] && (high_gap != {JF_KEY_W{1'b0}});
+
+  assign base_w = (base_pick && !base_gap[JF_KEY_W-1]) ? base_old : base_new;
+  assign high_w = (high_pick && !high_raised) ? high_old : high_new;
 
   // Root unwrap against the base
-  wire [JF_KEY_W-1:0] root_delta = root_key - base_q[JF_KEY_W-1:0];
-  wire root_carry = root_key < base_q[JF_KEY_W-1:0];
-  wire [UPPER_W-1:0] base_upper = base_q[JF_WKEY_W-1:JF_KEY_W];
+  wire [JF_KEY_W-1:0] root_delta = root_key - base_w[JF_KEY_W-1:0];
+  wire root_carry = root_key < base_w[JF_KEY_W-1:0];
+  wire [UPPER_W-1:0] base_upper = base_w[JF_WKEY_W-1:JF_KEY_W];
   wire [  UPPER_W-1:0] root_upper = (root_delta[JF_KEY_W-1] == root_carry) ? base_upper :
                                     root_carry ? base_upper + 1'b1 : base_upper - 1'b1;
   wire [JF_WKEY_W-1:0] root_wkey = {root_upper, root_key};
 
-  // Every live key and every clamped entering key lie within 2^15 of each
-  // other here, so the low 16 bits decide the 32-bit compares exactly.
-  wire [JF_KEY_W-1:0] enter_from_root = enter_key - root_key;
-  wire [JF_KEY_W-1:0] enter_from_high = enter_key - high_q[JF_KEY_W-1:0];
-  wire enter_below_root = enter_from_root[JF_KEY_W-1];
-  wire enter_above_high = !enter_from_high[JF_KEY_W-1] && (enter_from_high != {JF_KEY_W{1'b0}});
+  wire global_enter = !sp_mode && enter;
+  wire global_pick = global_enter && !tree_empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_q <= {JF_WKEY_W{1'b0}};
-      high_q <= {JF_WKEY_W{1'b0}};
-    end else if (!sp_mode) begin
-      if (enter && tree_empty) begin
-        base_q <= enter_wkey;
-        high_q <= enter_wkey;
-      end else if (enter) begin
-        base_q <= enter_below_root ? enter_wkey : root_wkey;
-        if (enter_above_high) begin
-          high_q <= enter_wkey;
-        end
-      end else if (!tree_empty) begin
-        base_q <= root_wkey;
+      base_new  <= {JF_WKEY_W{1'b0}};
+      base_old  <= {JF_WKEY_W{1'b0}};
+      base_pick <= 1'b0;
+      high_new  <= {JF_WKEY_W{1'b0}};
+      high_old  <= {JF_WKEY_W{1'b0}};
+      high_pick <= 1'b0;
+    end else begin
+      base_pick <= global_pick;
+      high_pick <= global_pick;
+      base_old  <= root_wkey;
+      high_old  <= high_w;
+      high_new  <= global_enter ? enter_wkey : high_w;
+      if (global_enter) begin
+        base_new <= enter_wkey;
+      end else if (!sp_mode && !tree_empty) begin
+        base_new <= root_wkey;
+      end else begin
+        base_new <= base_w;
       end
     end
   end
-
-  assign base_w = base_q;
-  assign high_w = high_q;
 
   // ==========================================================================
   // SP class windows
   // ==========================================================================
 
-  reg [JF_WROUND_W-1:0] round_base[0:7];
-  reg [JF_WROUND_W-1:0] round_high[0:7];
+  reg [JF_WROUND_W-1:0] round_base_new[0:7];
+  reg [JF_WROUND_W-1:0] round_base_old[0:7];
+  reg [7:0] round_base_pick;
+  reg [JF_WROUND_W-1:0] round_high_new[0:7];
+  reg [JF_WROUND_W-1:0] round_high_old[0:7];
+  reg [7:0] round_high_pick;
   reg [COUNT_W-1:0] live_count[0:7];
+  wire [JF_WROUND_W-1:0] round_base[0:7];
+  wire [JF_WROUND_W-1:0] round_high[0:7];
 
-  wire [JF_CLASS_W-1:0] enter_class = enter_key[JF_SPKEY_CLASS_LSB+:JF_CLASS_W];
-  wire [JF_ROUND_W-1:0] enter_round = enter_key[JF_SPKEY_ROUND_LSB+:JF_ROUND_W];
+  wire [JF_CLASS_W-1:0] enter_class = enter_wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W];
   wire [JF_WROUND_W-1:0] enter_wround = enter_wkey[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W];
   wire [JF_CLASS_W-1:0] pop_class = pop_key[JF_SPKEY_CLASS_LSB+:JF_CLASS_W];
   wire [JF_ROUND_W-1:0] pop_round = pop_key[JF_SPKEY_ROUND_LSB+:JF_ROUND_W];
@@ -128,7 +145,6 @@ module jf_rank_window (
   // Live rounds of one class lie within 2^12 of each other, so 13-bit
   // differences order them exactly.
   wire [JF_ROUND_W-1:0] young_from_pop = root_round - pop_round;
-  wire [JF_ROUND_W-1:0] enter_from_taken;
 
   // Young head skipped by the pop
   wire young_skip = tree_first_young && (tree_pop_entry != tree_first_entry) &&
@@ -140,48 +156,55 @@ module jf_rank_window (
   wire [JF_ROUND_W-1:0] taken_delta = taken_round - pop_base[JF_ROUND_W-1:0];
   wire taken_carry = taken_round < pop_base[JF_ROUND_W-1:0];
   wire [ROUND_UPPER_W-1:0] pop_upper = pop_base[JF_WROUND_W-1:JF_ROUND_W];
-  wire [  ROUND_UPPER_W-1:0] taken_upper = (taken_delta[JF_ROUND_W-1] == taken_carry) ? pop_upper :
-                                           taken_carry ? pop_upper + 1'b1 : pop_upper - 1'b1;
+  wire [ROUND_UPPER_W-1:0] taken_upper = (taken_delta[JF_ROUND_W-1] == taken_carry) ? pop_upper :
+                                         taken_carry ? pop_upper + 1'b1 : pop_upper - 1'b1;
   wire [JF_WROUND_W-1:0] taken_wround = {taken_upper, taken_round};
-
-  assign enter_from_taken = enter_round - taken_round;
-  wire enter_below_taken = enter_from_taken[JF_ROUND_W-1];
 
   genvar k;
   generate
     for (k = 0; k < 8; k = k + 1) begin : g_class
-      wire enter_here = enter && (enter_class == k);
-      wire take_here = take && (pop_class == k);
+      wire enter_here = sp_mode && enter && (enter_class == k);
+      wire take_here = sp_mode && take && (pop_class == k);
       wire class_empty = (live_count[k] == {COUNT_W{1'b0}});
-      wire [JF_ROUND_W-1:0] round_from_base = enter_round - round_base[k][JF_ROUND_W-1:0];
-      wire [JF_ROUND_W-1:0] round_from_high = enter_round - round_high[k][JF_ROUND_W-1:0];
-      wire round_below_base = round_from_base[JF_ROUND_W-1];
-      wire round_above_high = !round_from_high[JF_ROUND_W-1] &&
-           (round_from_high != {JF_ROUND_W{1'b0}});
+      wire class_pick = enter_here && !class_empty;
+
+      wire [JF_ROUND_W-1:0] round_base_gap = round_base_new[k][JF_ROUND_W-1:0] -
+          round_base_old[k][JF_ROUND_W-1:0];
+      wire [JF_ROUND_W-1:0] round_high_gap = round_high_new[k][JF_ROUND_W-1:0] -
+          round_high_old[k][JF_ROUND_W-1:0];
+      wire round_raised = !round_high_gap[JF_ROUND_W-1] && (round_high_gap != {JF_ROUND_W{1'b0}});
+
+      assign round_base[k] = (round_base_pick[k] && !round_base_gap[JF_ROUND_W-1]) ?
+          round_base_old[k] : round_base_new[k];
+      assign round_high[k] = (round_high_pick[k] && !round_raised) ?
+          round_high_old[k] : round_high_new[k];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          round_base[k] <= {JF_WROUND_W{1'b0}};
-          round_high[k] <= {JF_WROUND_W{1'b0}};
-          live_count[k] <= {COUNT_W{1'b0}};
-        end else if (sp_mode) begin
+          round_base_new[k]  <= {JF_WROUND_W{1'b0}};
+          round_base_old[k]  <= {JF_WROUND_W{1'b0}};
+          round_base_pick[k] <= 1'b0;
+          round_high_new[k]  <= {JF_WROUND_W{1'b0}};
+          round_high_old[k]  <= {JF_WROUND_W{1'b0}};
+          round_high_pick[k] <= 1'b0;
+          live_count[k]      <= {COUNT_W{1'b0}};
+        end else begin
           live_count[k] <= live_count[k] + {{(COUNT_W - 1) {1'b0}}, enter_here} -
               {{(COUNT_W - 1) {1'b0}}, take_here};
 
-          if (enter_here && class_empty) begin
-            round_base[k] <= enter_wround;
-            round_high[k] <= enter_wround;
-          end else if (enter_here) begin
-            if (round_above_high) begin
-              round_high[k] <= enter_wround;
-            end
-            if (take_here) begin
-              round_base[k] <= enter_below_taken ? enter_wround : taken_wround;
-            end else if (round_below_base) begin
-              round_base[k] <= enter_wround;
-            end
+          // A pop of the class sets the base, and an entry of a REPLACE of the
+          // same class competes with the popped round rather than the old base
+          round_base_pick[k] <= class_pick;
+          round_high_pick[k] <= class_pick;
+          round_base_old[k] <= take_here ? taken_wround : round_base[k];
+          round_high_old[k] <= round_high[k];
+          round_high_new[k] <= enter_here ? enter_wround : round_high[k];
+          if (enter_here) begin
+            round_base_new[k] <= enter_wround;
           end else if (take_here) begin
-            round_base[k] <= taken_wround;
+            round_base_new[k] <= taken_wround;
+          end else begin
+            round_base_new[k] <= round_base[k];
           end
         end
       end

@@ -621,16 +621,13 @@ void Bench::drive_tree(bool drain) {
   }
 }
 
-static bool wide_bits_equal(const VlWide<8> &w, const uint32_t *values) {
-  for (int k = 0; k < 8; k++) {
-    uint32_t got = 0;
-    for (int b = 0; b < 29; b++) {
-      int bit = k * 29 + b;
-      if ((w[bit / 32] >> (bit % 32)) & 1u) got |= 1u << b;
-    }
-    if (got != (values[k] & kRoundMask)) return false;
+static uint32_t wide_field(const VlWide<8> &w, int k) {
+  uint32_t got = 0;
+  for (int b = 0; b < 29; b++) {
+    int bit = k * 29 + b;
+    if ((w[bit / 32] >> (bit % 32)) & 1u) got |= 1u << b;
   }
-  return true;
+  return got;
 }
 
 static void set_wide(VlWide<8> &w, const uint32_t *values) {
@@ -739,8 +736,14 @@ void Bench::check_registers() {
   stats.window_checks++;
   if (top_->rank_base_w != win_.base) error("window base", top_->rank_base_w, win_.base);
   if (top_->rank_high_w != win_.high) error("window high", top_->rank_high_w, win_.high);
-  if (!wide_bits_equal(top_->rank_sp_rb, win_.rb)) error("class round bases", 0, 0);
-  if (!wide_bits_equal(top_->rank_sp_rh, win_.rh)) error("class round highs", 0, 0);
+  for (int k = 0; k < 8; k++) {
+    if (wide_field(top_->rank_sp_rb, k) != win_.rb[k]) {
+      error("class round base", wide_field(top_->rank_sp_rb, k), win_.rb[k]);
+    }
+    if (wide_field(top_->rank_sp_rh, k) != win_.rh[k]) {
+      error("class round high", wide_field(top_->rank_sp_rh, k), win_.rh[k]);
+    }
+  }
   uint32_t empty_bits = 0;
   for (int k = 0; k < 8; k++) empty_bits |= (win_.n[k] == 0) ? (1u << k) : 0;
   if (top_->rank_sp_empty != empty_bits) error("class empty flags", top_->rank_sp_empty, empty_bits);
