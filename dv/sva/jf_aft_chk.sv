@@ -1,0 +1,285 @@
+// ============================================================================
+// jf_aft_chk.sv : tracker op issue and push FIFO assertions
+// ============================================================================
+
+module jf_aft_chk (
+    clk,
+    rst_n,
+    regs_policy,
+    qm_push_valid,
+    aft_push_afull,
+    push_read,
+    push_wait,
+    push_level,
+    push_id,
+    turn_pop_q,
+    tree_op_valid,
+    tree_op_ready,
+    tree_op_kind,
+    tree_op_entry,
+    tree_op_clamp,
+    tree_pop_entry,
+    tree_empty,
+    cand_valid_dc,
+    cand_entry_dc,
+    deq_grant,
+    aft_dec_valid,
+    aft_dec_stale,
+    aft_dec_last,
+    aft_pop_valid,
+    aft_stale_valid,
+    aft_free_valid,
+    aft_free_index,
+    aft_pop_index,
+    aft_clamp_valid,
+    aft_enter_wkey,
+    aft_init_done,
+    srpt_wkey,
+    rank_base_w,
+    rank_high_w,
+    rank_sp_rb,
+    rank_sp_rh,
+    rank_sp_empty
+);
+
+  `include "jf_params.vh"
+  `include "jf_defs.vh"
+
+  // verilog_format: off
+  localparam integer ENTRY_ID_W = JF_INDEX_W + JF_GEN_W + JF_QUEUE_AW;
+
+  localparam logic [JF_PUSH_FIFO_AW:0] PUSH_FULL  = (JF_PUSH_FIFO_AW + 1)'(JF_PUSH_FIFO_DEPTH);
+  localparam logic [JF_PUSH_FIFO_AW:0] PUSH_AFULL =
+      (JF_PUSH_FIFO_AW + 1)'(JF_PUSH_FIFO_DEPTH - JF_PUSH_FIFO_FREE);
+  // verilog_format: on
+
+  // verilog_format: off
+  input logic                              clk;
+  input logic                              rst_n;
+  input logic [JF_POLICY_W-1:0]            regs_policy;
+  input logic                              qm_push_valid;
+  input logic                              aft_push_afull;
+  input logic                              push_read;
+  input logic                              push_wait;
+  input logic [JF_PUSH_FIFO_AW:0]          push_level;
+  input logic [ENTRY_ID_W-1:0]             push_id;
+  input logic                              turn_pop_q;
+  input logic                              tree_op_valid;
+  input logic                              tree_op_ready;
+  input logic [JF_OP_W-1:0]                tree_op_kind;
+  input logic [JF_ENTRY_W-1:0]             tree_op_entry;
+  input logic [JF_CLAMP_W-1:0]             tree_op_clamp;
+  input logic [JF_ENTRY_W-1:0]             tree_pop_entry;
+  input logic                              tree_empty;
+  input logic                              cand_valid_dc;
+  input logic [JF_ENTRY_W-1:0]             cand_entry_dc;
+  input logic                              deq_grant;
+  input logic                              aft_dec_valid;
+  input logic                              aft_dec_stale;
+  input logic                              aft_dec_last;
+  input logic                              aft_pop_valid;
+  input logic                              aft_stale_valid;
+  input logic                              aft_free_valid;
+  input logic [JF_INDEX_W-1:0]             aft_free_index;
+  input logic [JF_INDEX_W-1:0]             aft_pop_index;
+  input logic                              aft_clamp_valid;
+  // The middle of an SP wide round never reaches the key
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [JF_WKEY_W-1:0]              aft_enter_wkey;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                              aft_init_done;
+  input logic [JF_WKEY_W-1:0]              srpt_wkey;
+  input logic [JF_WKEY_W-1:0]              rank_base_w;
+  input logic [JF_WKEY_W-1:0]              rank_high_w;
+  input logic [8*JF_WROUND_W-1:0]          rank_sp_rb;
+  input logic [8*JF_WROUND_W-1:0]          rank_sp_rh;
+  input logic [7:0]                        rank_sp_empty;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Operation in this cycle
+  // ==========================================================================
+
+  wire op_issue = tree_op_valid && tree_op_ready;
+  wire op_pop = op_issue && (tree_op_kind == JF_OP_POP);
+  wire op_replace = op_issue && (tree_op_kind == JF_OP_REPLACE);
+  wire op_push = op_issue && (tree_op_kind == JF_OP_PUSH);
+  wire op_enters = op_push || op_replace;
+  wire live_refill = aft_dec_valid && !aft_dec_stale && !aft_dec_last;
+  wire sp_mode = (regs_policy == JF_POL_SP);
+
+  wire [JF_KEY_W-1:0] op_key = tree_op_entry[JF_ENTRY_KEY_LSB+:JF_KEY_W];
+  wire [JF_KEY_W-1:0] sp_key_of_wkey = {
+    aft_enter_wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W], aft_enter_wkey[JF_SPWIDE_ROUND_LSB+:JF_ROUND_W]
+  };
+
+  // ==========================================================================
+  // Push FIFO
+  // ==========================================================================
+
+  a_push_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qm_push_valid && (push_level == PUSH_FULL) |-> push_read);
+
+  a_push_afull :
+  assert property (@(posedge clk) disable iff (!rst_n) aft_push_afull == (push_level > PUSH_AFULL));
+
+  a_push_read_needs_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) push_read |-> push_wait);
+
+  // With the turn passing after every pop that took no push, a waiting push
+  // is served within two cycles in which the tree is ready
+  a_push_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) push_wait && tree_op_ready && $past(
+      push_wait && tree_op_ready && !push_read
+  ) |-> push_read);
+
+  // ==========================================================================
+  // Operation interface
+  // ==========================================================================
+
+  a_kind_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tree_op_valid == (tree_op_kind != JF_OP_NONE));
+
+  a_valid_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !aft_init_done |-> !tree_op_valid);
+
+  a_decision_is_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) aft_dec_valid == (op_pop || op_replace));
+
+  a_push_read_on_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_read |-> op_push || (op_replace && !live_refill));
+
+  a_push_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_read |-> tree_op_entry[0+:ENTRY_ID_W] == push_id);
+
+  a_refill_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_refill |->
+      op_replace &&
+      tree_op_entry[JF_ENTRY_GEN_LSB+:JF_GEN_W+JF_QUEUE_AW] ==
+        cand_entry_dc[JF_ENTRY_GEN_LSB+:JF_GEN_W+JF_QUEUE_AW]);
+
+  a_pop_alone_only_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) op_pop |-> !push_wait);
+
+  a_pop_needs_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aft_dec_valid |-> deq_grant && cand_valid_dc && (!push_wait || turn_pop_q));
+
+  a_push_only_without_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_push |-> !(cand_valid_dc && deq_grant && turn_pop_q));
+
+  // The look-ahead must have read for exactly the entry that the tree takes
+  a_candidate_is_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aft_dec_valid |-> cand_entry_dc == tree_pop_entry);
+
+  // ==========================================================================
+  // Decision outputs
+  // ==========================================================================
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aft_pop_valid == (aft_dec_valid && !aft_dec_stale));
+
+  a_stale_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aft_stale_valid == (aft_dec_valid && aft_dec_stale));
+
+  a_last_is_live :
+  assert property (@(posedge clk) disable iff (!rst_n) aft_dec_last |-> !aft_dec_stale);
+
+  a_free_follows_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) aft_free_valid == $past(
+      aft_pop_valid
+  ) && (!aft_free_valid || aft_free_index == $past(
+      aft_pop_index
+  )));
+
+  // ==========================================================================
+  // Entering keys
+  // ==========================================================================
+
+  a_key_from_wkey :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_enters |-> op_key == (sp_mode ? sp_key_of_wkey : aft_enter_wkey[0+:JF_KEY_W]));
+
+  a_clamp_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aft_clamp_valid == (op_enters && (tree_op_clamp != JF_CLAMP_NONE)));
+
+  // An SRPT replacement skips the clamp, which is sound only while the clamp
+  // would leave its backlog unchanged
+  logic [  JF_KEY_W-1:0] srpt_check_key;
+  logic [  JF_KEY_W-1:0] srpt_check_raw_key;
+  logic [JF_CLAMP_W-1:0] srpt_check_clamp;
+  logic [ JF_WKEY_W-1:0] srpt_check_wkey;
+
+  jf_rank_clamp u_srpt_clamp (
+      .policy      (regs_policy),
+      .wkey        (srpt_wkey),
+      .tree_empty  (tree_empty),
+      .base_w      (rank_base_w),
+      .high_w      (rank_high_w),
+      .sp_rb       (rank_sp_rb),
+      .sp_rh       (rank_sp_rh),
+      .sp_empty    (rank_sp_empty),
+      .key         (srpt_check_key),
+      .raw_key     (srpt_check_raw_key),
+      .clamp       (srpt_check_clamp),
+      .wkey_clamped(srpt_check_wkey)
+  );
+
+  a_srpt_needs_no_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_refill && (regs_policy == JF_POL_SRPT) |->
+      srpt_check_clamp == JF_CLAMP_NONE && srpt_check_wkey == srpt_wkey &&
+      srpt_check_key == srpt_check_raw_key);
+
+endmodule
+
+bind jf_aft jf_aft_chk u_aft_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .regs_policy    (regs_policy),
+    .qm_push_valid  (qm_push_valid),
+    .aft_push_afull (aft_push_afull),
+    .push_read      (push_read),
+    .push_wait      (push_wait),
+    .push_level     (push_level),
+    // Queue, generation and index sit at the same offsets as in an entry
+    .push_id        (push_head[0+:JF_INDEX_W+JF_GEN_W+JF_QUEUE_AW]),
+    .turn_pop_q     (turn_pop_q),
+    .tree_op_valid  (tree_op_valid),
+    .tree_op_ready  (tree_op_ready),
+    .tree_op_kind   (tree_op_kind),
+    .tree_op_entry  (tree_op_entry),
+    .tree_op_clamp  (tree_op_clamp),
+    .tree_pop_entry (tree_pop_entry),
+    .tree_empty     (tree_empty),
+    .cand_valid_dc  (cand_valid_dc),
+    .cand_entry_dc  (cand_entry_dc),
+    .deq_grant      (deq_grant),
+    .aft_dec_valid  (aft_dec_valid),
+    .aft_dec_stale  (aft_dec_stale),
+    .aft_dec_last   (aft_dec_last),
+    .aft_pop_valid  (aft_pop_valid),
+    .aft_stale_valid(aft_stale_valid),
+    .aft_free_valid (aft_free_valid),
+    .aft_free_index (aft_free_index),
+    .aft_pop_index  (aft_pop_index),
+    .aft_clamp_valid(aft_clamp_valid),
+    .aft_enter_wkey (aft_enter_wkey),
+    .aft_init_done  (aft_init_done),
+    .srpt_wkey      (srpt_wkey),
+    .rank_base_w    (rank_base_w),
+    .rank_high_w    (rank_high_w),
+    .rank_sp_rb     (rank_sp_rb),
+    .rank_sp_rh     (rank_sp_rh),
+    .rank_sp_empty  (rank_sp_empty)
+);

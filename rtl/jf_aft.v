@@ -1,0 +1,599 @@
+// ============================================================================
+// jf_aft.v : active-flow tracker, pop decision and op issue
+// ============================================================================
+
+module jf_aft (
+    clk,
+    rst_n,
+    regs_policy,
+    qm_push_valid,
+    qm_push_queue,
+    qm_push_gen,
+    qm_push_index,
+    qm_push_wkey,
+    aft_push_afull,
+    aft_push_wr_count,
+    aft_push_rd_count,
+    aft_la_valid,
+    aft_la_queue,
+    aft_la_index,
+    qm_la_payload,
+    qm_la_next,
+    qm_la_enq,
+    qm_cmt_valid,
+    qm_cmt_queue,
+    qm_cmt_enq,
+    qm_cmt_link_valid,
+    qm_cmt_link_index,
+    qm_cmt_link_next,
+    qm_e4_disable,
+    qm_e4_disable_queue,
+    qm_rep_valid,
+    qm_rep_queue,
+    aft_rep_data,
+    aft_dec_valid,
+    aft_dec_queue,
+    aft_dec_stale,
+    aft_dec_last,
+    aft_dec_deq,
+    aft_free_valid,
+    aft_free_index,
+    rcl_head_rd_valid,
+    rcl_head_rd_queue,
+    aft_head_rd_index,
+    tree_op_valid,
+    tree_op_ready,
+    tree_op_kind,
+    tree_op_entry,
+    tree_op_raw_key,
+    tree_op_clamp,
+    tree_pop_entry,
+    tree_first_valid,
+    tree_first_entry,
+    tree_first_young,
+    tree_second_valid,
+    tree_second_entry,
+    tree_empty,
+    rank_base_w,
+    rank_high_w,
+    rank_sp_rb,
+    rank_sp_rh,
+    rank_sp_empty,
+    aft_enter_wkey,
+    deq_grant,
+    aft_pop_valid,
+    aft_pop_queue,
+    aft_pop_index,
+    aft_pop_key,
+    aft_pop_payload,
+    aft_stale_valid,
+    aft_clamp_valid,
+    aft_idle,
+    aft_init_done,
+    aft_dbg_inflight
+);
+
+  `include "jf_params.vh"
+  `include "jf_defs.vh"
+
+  // verilog_format: off
+  input  wire                            clk;
+  input  wire                            rst_n;
+  input  wire [JF_POLICY_W-1:0]          regs_policy;
+
+  // Push FIFO
+  input  wire                            qm_push_valid;
+  input  wire [JF_QUEUE_AW-1:0]          qm_push_queue;
+  input  wire [JF_GEN_W-1:0]             qm_push_gen;
+  input  wire [JF_INDEX_W-1:0]           qm_push_index;
+  input  wire [JF_WKEY_W-1:0]            qm_push_wkey;
+  output wire                            aft_push_afull;
+  output wire [7:0]                      aft_push_wr_count;
+  output wire [7:0]                      aft_push_rd_count;
+
+  // Look-ahead reads
+  output wire                            aft_la_valid;
+  output wire [JF_QUEUE_AW-1:0]          aft_la_queue;
+  output wire [JF_INDEX_W-1:0]           aft_la_index;
+  input  wire [JF_PAY_W-1:0]             qm_la_payload;
+  // The units field of the next word is not used, head units come from the
+  // payload length
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [JF_NEXT_W-1:0]            qm_la_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire [JF_ENQREP_W-1:0]          qm_la_enq;
+
+  // Commit bus
+  input  wire                            qm_cmt_valid;
+  input  wire [JF_QUEUE_AW-1:0]          qm_cmt_queue;
+  input  wire [JF_ENQREP_W-1:0]          qm_cmt_enq;
+  input  wire                            qm_cmt_link_valid;
+  input  wire [JF_INDEX_W-1:0]           qm_cmt_link_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [JF_NEXT_W-1:0]            qm_cmt_link_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                            qm_e4_disable;
+  input  wire [JF_QUEUE_AW-1:0]          qm_e4_disable_queue;
+
+  // Dequeue replica and decision bus
+  input  wire                            qm_rep_valid;
+  input  wire [JF_QUEUE_AW-1:0]          qm_rep_queue;
+  output wire [JF_DEQREP_W-1:0]          aft_rep_data;
+  output wire                            aft_dec_valid;
+  output wire [JF_QUEUE_AW-1:0]          aft_dec_queue;
+  output wire                            aft_dec_stale;
+  output wire                            aft_dec_last;
+  output wire [JF_DEQREP_W-1:0]          aft_dec_deq;
+  output wire                            aft_free_valid;
+  output wire [JF_INDEX_W-1:0]           aft_free_index;
+
+  // Head table
+  input  wire                            rcl_head_rd_valid;
+  input  wire [JF_QUEUE_AW-1:0]          rcl_head_rd_queue;
+  output wire [JF_INDEX_W-1:0]           aft_head_rd_index;
+
+  // Tree
+  output wire                            tree_op_valid;
+  input  wire                            tree_op_ready;
+  output wire [JF_OP_W-1:0]              tree_op_kind;
+  output wire [JF_ENTRY_W-1:0]           tree_op_entry;
+  output wire [JF_KEY_W-1:0]             tree_op_raw_key;
+  output wire [JF_CLAMP_W-1:0]           tree_op_clamp;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [JF_ENTRY_W-1:0]           tree_pop_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire                            tree_first_valid;
+  input  wire [JF_ENTRY_W-1:0]           tree_first_entry;
+  input  wire                            tree_first_young;
+  input  wire                            tree_second_valid;
+  input  wire [JF_ENTRY_W-1:0]           tree_second_entry;
+  input  wire                            tree_empty;
+
+  // Window
+  input  wire [JF_WKEY_W-1:0]            rank_base_w;
+  input  wire [JF_WKEY_W-1:0]            rank_high_w;
+  input  wire [8*JF_WROUND_W-1:0]        rank_sp_rb;
+  input  wire [8*JF_WROUND_W-1:0]        rank_sp_rh;
+  input  wire [7:0]                      rank_sp_empty;
+  output wire [JF_WKEY_W-1:0]            aft_enter_wkey;
+
+  // Dequeue handoff
+  input  wire                            deq_grant;
+  output wire                            aft_pop_valid;
+  output wire [JF_QUEUE_AW-1:0]          aft_pop_queue;
+  output wire [JF_INDEX_W-1:0]           aft_pop_index;
+  output wire [JF_KEY_W-1:0]             aft_pop_key;
+  output wire [JF_PAY_W-1:0]             aft_pop_payload;
+
+  // Events and status
+  output wire                            aft_stale_valid;
+  output wire                            aft_clamp_valid;
+  output wire                            aft_idle;
+  output wire                            aft_init_done;
+  output wire [JF_DCOUNT_W-1:0]          aft_dbg_inflight;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Widths and fields
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam integer PUSH_INDEX_LSB = 0;
+  localparam integer PUSH_GEN_LSB   = JF_INDEX_W;
+  localparam integer PUSH_QUEUE_LSB = JF_INDEX_W + JF_GEN_W;
+  localparam integer PUSH_WKEY_LSB  = JF_INDEX_W + JF_GEN_W + JF_QUEUE_AW;
+  localparam integer PUSH_W         = JF_INDEX_W + JF_GEN_W + JF_QUEUE_AW + JF_WKEY_W;
+  localparam integer SRPT_W         = 15;
+  localparam integer PUSH_AFULL_AT  = JF_PUSH_FIFO_DEPTH - JF_PUSH_FIFO_FREE;
+  // verilog_format: on
+
+  localparam [JF_PUSH_FIFO_AW:0] PUSH_AFULL_LEVEL = PUSH_AFULL_AT[JF_PUSH_FIFO_AW:0];
+  localparam integer LAST_QUEUE_NUM = JF_QUEUES - 1;
+  localparam [JF_QUEUE_AW-1:0] LAST_QUEUE = LAST_QUEUE_NUM[JF_QUEUE_AW-1:0];
+  localparam [JF_COUNT_W-1:0] ONE_COUNT = 1;
+
+  // ==========================================================================
+  // Push FIFO
+  // ==========================================================================
+
+  wire                     push_read;
+  wire [       PUSH_W-1:0] push_head;
+  wire                     push_empty;
+  wire                     push_full_unused;
+  wire [JF_PUSH_FIFO_AW:0] push_level;
+  reg                      push_afull_q;
+  reg  [              7:0] push_wr_count_q;
+  reg  [              7:0] push_rd_count_q;
+
+  jf_fifo #(
+      .DEPTH(JF_PUSH_FIFO_DEPTH),
+      .AW   (JF_PUSH_FIFO_AW),
+      .WIDTH(PUSH_W)
+  ) u_push_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (qm_push_valid),
+      .wr_data({qm_push_wkey, qm_push_queue, qm_push_gen, qm_push_index}),
+      .rd_en  (push_read),
+      .rd_data(push_head),
+      .empty  (push_empty),
+      .full   (push_full_unused),
+      .count  (push_level)
+  );
+
+  wire push_wait = !push_empty;
+  wire [JF_INDEX_W-1:0] push_index = push_head[PUSH_INDEX_LSB+:JF_INDEX_W];
+  wire [JF_GEN_W-1:0] push_gen = push_head[PUSH_GEN_LSB+:JF_GEN_W];
+  wire [JF_QUEUE_AW-1:0] push_queue = push_head[PUSH_QUEUE_LSB+:JF_QUEUE_AW];
+  wire [JF_WKEY_W-1:0] push_wkey = push_head[PUSH_WKEY_LSB+:JF_WKEY_W];
+
+  wire [JF_PUSH_FIFO_AW:0] push_level_next =
+      push_level + {{JF_PUSH_FIFO_AW{1'b0}}, qm_push_valid} - {{JF_PUSH_FIFO_AW{1'b0}}, push_read};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_afull_q    <= 1'b0;
+      push_wr_count_q <= 8'd0;
+      push_rd_count_q <= 8'd0;
+    end else begin
+      push_afull_q    <= (push_level_next > PUSH_AFULL_LEVEL);
+      push_wr_count_q <= push_wr_count_q + {7'd0, qm_push_valid};
+      push_rd_count_q <= push_rd_count_q + {7'd0, push_read};
+    end
+  end
+
+  assign aft_push_afull    = push_afull_q;
+  assign aft_push_wr_count = push_wr_count_q;
+  assign aft_push_rd_count = push_rd_count_q;
+
+  // ==========================================================================
+  // Issue and look-ahead
+  // ==========================================================================
+
+  reg                    cand_valid_dc;
+  reg  [ JF_ENTRY_W-1:0] cand_entry_dc;
+  reg                    turn_pop_q;
+
+  // Nothing here may wait for look-ahead data, because the next candidate
+  // select and the look-ahead RAM addresses hang off the issue decision.
+  wire                   pop_offer = cand_valid_dc && deq_grant && (!push_wait || turn_pop_q);
+  wire                   pop_issue = pop_offer && tree_op_ready;
+  wire                   push_issue = !pop_offer && push_wait && tree_op_ready;
+
+  // Next candidate
+  wire                   take_second = pop_issue && !tree_first_young;
+  wire                   cand_valid_la = take_second ? tree_second_valid : tree_first_valid;
+  wire [ JF_ENTRY_W-1:0] cand_entry_la = take_second ? tree_second_entry : tree_first_entry;
+  wire [JF_QUEUE_AW-1:0] cand_queue_la = cand_entry_la[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_dc <= 1'b0;
+      cand_entry_dc <= {JF_ENTRY_W{1'b0}};
+    end else begin
+      cand_valid_dc <= cand_valid_la;
+      cand_entry_dc <= cand_entry_la;
+    end
+  end
+
+  assign aft_la_valid = cand_valid_la;
+  assign aft_la_queue = cand_queue_la;
+  assign aft_la_index = cand_entry_la[JF_ENTRY_INDEX_LSB+:JF_INDEX_W];
+
+  // ==========================================================================
+  // Forwarding registers
+  // ==========================================================================
+
+  reg                    cmt_valid_dc;
+  reg  [JF_QUEUE_AW-1:0] cmt_queue_dc;
+  reg  [JF_ENQREP_W-1:0] cmt_enq_dc;
+  reg                    link_valid_dc;
+  reg  [ JF_INDEX_W-1:0] link_index_dc;
+  reg  [ JF_INDEX_W-1:0] link_next_index_dc;
+  reg  [  JF_WKEY_W-1:0] link_next_wkey_dc;
+  reg                    prior_valid_dc;
+  reg  [JF_QUEUE_AW-1:0] prior_queue_dc;
+  reg  [JF_DEQREP_W-1:0] prior_deq_dc;
+  wire [JF_DEQREP_W-1:0] deq_new;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_valid_dc       <= 1'b0;
+      cmt_queue_dc       <= {JF_QUEUE_AW{1'b0}};
+      cmt_enq_dc         <= {JF_ENQREP_W{1'b0}};
+      link_valid_dc      <= 1'b0;
+      link_index_dc      <= {JF_INDEX_W{1'b0}};
+      link_next_index_dc <= {JF_INDEX_W{1'b0}};
+      link_next_wkey_dc  <= {JF_WKEY_W{1'b0}};
+      prior_valid_dc     <= 1'b0;
+      prior_queue_dc     <= {JF_QUEUE_AW{1'b0}};
+      prior_deq_dc       <= {JF_DEQREP_W{1'b0}};
+    end else begin
+      cmt_valid_dc       <= qm_cmt_valid;
+      cmt_queue_dc       <= qm_cmt_queue;
+      cmt_enq_dc         <= qm_cmt_enq;
+      link_valid_dc      <= qm_cmt_link_valid;
+      link_index_dc      <= qm_cmt_link_index;
+      link_next_index_dc <= qm_cmt_link_next[JF_NEXT_INDEX_LSB+:JF_INDEX_W];
+      link_next_wkey_dc  <= qm_cmt_link_next[JF_NEXT_RANK_LSB+:JF_WKEY_W];
+      prior_valid_dc     <= pop_issue;
+      prior_queue_dc     <= cand_entry_dc[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
+      prior_deq_dc       <= deq_new;
+    end
+  end
+
+  // ==========================================================================
+  // Pop decision
+  // ==========================================================================
+
+  wire [JF_DEQREP_W-1:0] deq_state_rd;
+
+  wire [JF_KEY_W-1:0] cand_key = cand_entry_dc[JF_ENTRY_KEY_LSB+:JF_KEY_W];
+  wire [JF_QUEUE_AW-1:0] cand_queue = cand_entry_dc[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
+  wire [JF_GEN_W-1:0] cand_gen = cand_entry_dc[JF_ENTRY_GEN_LSB+:JF_GEN_W];
+  wire [JF_INDEX_W-1:0] cand_index = cand_entry_dc[JF_ENTRY_INDEX_LSB+:JF_INDEX_W];
+
+  // Look-ahead data with the writes of the previous cycle forwarded
+  wire cmt_hit = cmt_valid_dc && (cmt_queue_dc == cand_queue);
+  wire link_hit = link_valid_dc && (link_index_dc == cand_index);
+  wire prior_hit = prior_valid_dc && (prior_queue_dc == cand_queue);
+  wire disable_hit = qm_e4_disable && (qm_e4_disable_queue == cand_queue);
+
+  wire [JF_ENQREP_W-1:0] enq_dc = cmt_hit ? cmt_enq_dc : qm_la_enq;
+  wire [JF_DEQREP_W-1:0] deq_dc = prior_hit ? prior_deq_dc : deq_state_rd;
+
+  wire [JF_COUNT_W-1:0] enq_count = enq_dc[JF_ENQREP_COUNT_LSB+:JF_COUNT_W];
+  wire [JF_BACKLOG_W-1:0] enq_units = enq_dc[JF_ENQREP_UNITS_LSB+:JF_BACKLOG_W];
+  wire [JF_GEN_W-1:0] enq_gen = enq_dc[JF_ENQREP_GEN_LSB+:JF_GEN_W];
+  wire [JF_COUNT_W-1:0] deq_count = deq_dc[JF_DEQREP_COUNT_LSB+:JF_COUNT_W];
+  wire [JF_BACKLOG_W-1:0] deq_units = deq_dc[JF_DEQREP_UNITS_LSB+:JF_BACKLOG_W];
+  wire [JF_STALE_W-1:0] deq_dropped = deq_dc[JF_DEQREP_DROP_LSB+:JF_STALE_W];
+  wire [JF_INDEX_W-1:0] next_index =
+      link_hit ? link_next_index_dc : qm_la_next[JF_NEXT_INDEX_LSB+:JF_INDEX_W];
+  wire [JF_WKEY_W-1:0] next_wkey =
+      link_hit ? link_next_wkey_dc : qm_la_next[JF_NEXT_RANK_LSB+:JF_WKEY_W];
+  wire [JF_LEN_W-1:0] head_len = qm_la_payload[JF_PAY_LEN_LSB+:JF_LEN_W];
+
+  wire [JF_UNITS_W-1:0] head_units =
+      {1'b0, head_len[JF_LEN_W-1:6]} + {{(JF_UNITS_W - 1) {1'b0}}, |head_len[5:0]};
+
+  wire stale = (cand_gen != enq_gen) || disable_hit;
+  wire last = (enq_count - deq_count) == ONE_COUNT;
+  wire refill_from_push = stale || last;
+
+  // New dequeue state
+  wire [JF_COUNT_W-1:0] count_new = stale ? deq_count : deq_count + ONE_COUNT;
+  wire [JF_BACKLOG_W-1:0] units_new =
+      stale ? deq_units : deq_units + {{(JF_BACKLOG_W - JF_UNITS_W) {1'b0}}, head_units};
+  wire [JF_STALE_W-1:0] dropped_new = stale ? deq_dropped + 1'b1 : deq_dropped;
+
+  assign deq_new = {dropped_new, units_new, count_new};
+
+  // SRPT backlog after this pop, enq_units - deq_units - head_units. The
+  // head units are folded in as len[13:6] plus a carry, and the three
+  // operands meet in one carry-save row, so a single adder follows the reads.
+  wire [JF_BACKLOG_W-1:0] minus_deq = ~deq_units;
+  wire [JF_BACKLOG_W-1:0] minus_len = ~{{(JF_BACKLOG_W - JF_LEN_W + 6) {1'b0}}, head_len[JF_LEN_W-1:6]};
+  wire [JF_BACKLOG_W-1:0] save_sum = enq_units ^ minus_deq ^ minus_len;
+  wire [JF_BACKLOG_W-2:0] save_carry =
+      (enq_units[JF_BACKLOG_W-2:0] & minus_deq[JF_BACKLOG_W-2:0]) |
+      (enq_units[JF_BACKLOG_W-2:0] & minus_len[JF_BACKLOG_W-2:0]) |
+      (minus_deq[JF_BACKLOG_W-2:0] & minus_len[JF_BACKLOG_W-2:0]);
+  wire len_round_down = ~|head_len[5:0];
+
+  // The two's complement ones enter as the free carry bit and the carry-in
+  wire [JF_BACKLOG_W-1:0] backlog =
+      save_sum + {save_carry, 1'b1} +
+      {{(JF_BACKLOG_W - 1) {1'b0}}, len_round_down};
+  wire backlog_over = |backlog[JF_BACKLOG_W-1:SRPT_W];
+  wire [SRPT_W-1:0] backlog_sat = backlog_over ? JF_SRPT_MAX[SRPT_W-1:0] : backlog[SRPT_W-1:0];
+  wire srpt_mode = (regs_policy == JF_POL_SRPT);
+
+  // ==========================================================================
+  // Entering keys
+  // ==========================================================================
+
+  wire [JF_KEY_W-1:0] push_key;
+  wire [JF_KEY_W-1:0] push_raw_key;
+  wire [JF_CLAMP_W-1:0] push_clamp;
+  wire [JF_WKEY_W-1:0] push_wkey_clamped;
+  wire [JF_KEY_W-1:0] next_key;
+  wire [JF_KEY_W-1:0] next_raw_key;
+  wire [JF_CLAMP_W-1:0] next_clamp;
+  wire [JF_WKEY_W-1:0] next_wkey_clamped;
+
+  // Waiting push, from flip-flops only
+  jf_rank_clamp u_push_clamp (
+      .policy      (regs_policy),
+      .wkey        (push_wkey),
+      .tree_empty  (tree_empty),
+      .base_w      (rank_base_w),
+      .high_w      (rank_high_w),
+      .sp_rb       (rank_sp_rb),
+      .sp_rh       (rank_sp_rh),
+      .sp_empty    (rank_sp_empty),
+      .key         (push_key),
+      .raw_key     (push_raw_key),
+      .clamp       (push_clamp),
+      .wkey_clamped(push_wkey_clamped)
+  );
+
+  // Next descriptor, straight from the next-word read
+  jf_rank_clamp u_next_clamp (
+      .policy      (regs_policy),
+      .wkey        (next_wkey),
+      .tree_empty  (tree_empty),
+      .base_w      (rank_base_w),
+      .high_w      (rank_high_w),
+      .sp_rb       (rank_sp_rb),
+      .sp_rh       (rank_sp_rh),
+      .sp_empty    (rank_sp_empty),
+      .key         (next_key),
+      .raw_key     (next_raw_key),
+      .clamp       (next_clamp),
+      .wkey_clamped(next_wkey_clamped)
+  );
+
+  // An SRPT replacement skips the clamp, so that the backlog subtraction and
+  // not the clamp compare sits between the look-ahead reads and the tree.
+  // Every SRPT key lies in 0 to 32,767 and the tree is empty at a policy
+  // change, so the window stays in that range and could not change the key.
+  wire [JF_KEY_W-1:0] srpt_key = {{(JF_KEY_W - SRPT_W) {1'b0}}, backlog_sat};
+  wire [JF_WKEY_W-1:0] srpt_wkey = {{(JF_WKEY_W - SRPT_W) {1'b0}}, backlog_sat};
+
+  wire [JF_KEY_W-1:0] refill_key = srpt_mode ? srpt_key : next_key;
+  wire [JF_KEY_W-1:0] refill_raw_key = srpt_mode ? srpt_key : next_raw_key;
+  wire [JF_CLAMP_W-1:0] refill_clamp = srpt_mode ? JF_CLAMP_NONE : next_clamp;
+  wire [JF_WKEY_W-1:0] refill_wkey = srpt_mode ? srpt_wkey : next_wkey_clamped;
+
+  // ==========================================================================
+  // Operation
+  // ==========================================================================
+
+  wire insert_push = !pop_offer || refill_from_push;
+  wire enter_issue = push_issue || (pop_issue && (!refill_from_push || push_wait));
+
+  assign push_read = push_issue || (pop_issue && refill_from_push && push_wait);
+
+  reg [JF_OP_W-1:0] op_kind;
+  always @(*) begin
+    if (pop_offer) begin
+      op_kind = (refill_from_push && !push_wait) ? JF_OP_POP : JF_OP_REPLACE;
+    end else if (push_wait) begin
+      op_kind = JF_OP_PUSH;
+    end else begin
+      op_kind = JF_OP_NONE;
+    end
+  end
+
+  wire [JF_ENTRY_W-1:0] push_entry = {push_key, push_queue, push_gen, push_index};
+  wire [JF_ENTRY_W-1:0] refill_entry = {refill_key, cand_queue, cand_gen, next_index};
+  wire [JF_ENTRY_W-1:0] op_entry = insert_push ? push_entry : refill_entry;
+  wire [JF_CLAMP_W-1:0] op_clamp = insert_push ? push_clamp : refill_clamp;
+
+  assign tree_op_valid   = pop_offer || push_wait;
+  assign tree_op_kind    = op_kind;
+  assign tree_op_entry   = op_entry;
+  assign tree_op_raw_key = insert_push ? push_raw_key : refill_raw_key;
+  assign tree_op_clamp   = op_clamp;
+  assign aft_enter_wkey  = insert_push ? push_wkey_clamped : refill_wkey;
+  assign aft_clamp_valid = enter_issue && (op_clamp != JF_CLAMP_NONE);
+
+  // Turn between a waiting push and the pop
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_pop_q <= 1'b1;
+    end else if (push_read) begin
+      turn_pop_q <= 1'b1;
+    end else if (pop_issue) begin
+      turn_pop_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Decision outputs
+  // ==========================================================================
+
+  reg                  free_valid_q;
+  reg [JF_INDEX_W-1:0] free_index_q;
+
+  assign aft_dec_valid   = pop_issue;
+  assign aft_dec_queue   = cand_queue;
+  assign aft_dec_stale   = stale;
+  assign aft_dec_last    = !stale && last;
+  assign aft_dec_deq     = deq_new;
+
+  assign aft_pop_valid   = pop_issue && !stale;
+  assign aft_pop_queue   = cand_queue;
+  assign aft_pop_index   = cand_index;
+  assign aft_pop_key     = cand_key;
+  assign aft_pop_payload = qm_la_payload;
+  assign aft_stale_valid = pop_issue && stale;
+
+  // Free one cycle after the pop, once the payload has left for jf_deq
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid_q <= 1'b0;
+      free_index_q <= {JF_INDEX_W{1'b0}};
+    end else begin
+      free_valid_q <= pop_issue && !stale;
+      free_index_q <= cand_index;
+    end
+  end
+
+  assign aft_free_valid   = free_valid_q;
+  assign aft_free_index   = free_index_q;
+  assign aft_dbg_inflight = {{(JF_DCOUNT_W - 1) {1'b0}}, free_valid_q};
+  assign aft_idle         = push_empty && !free_valid_q;
+
+  // ==========================================================================
+  // Per-queue tables
+  // ==========================================================================
+
+  reg                   sweep_done_q;
+  reg [JF_QUEUE_AW-1:0] sweep_queue_q;
+
+  // Initialization sweep
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_done_q  <= 1'b0;
+      sweep_queue_q <= {JF_QUEUE_AW{1'b0}};
+    end else if (!sweep_done_q) begin
+      sweep_done_q  <= (sweep_queue_q == LAST_QUEUE);
+      sweep_queue_q <= sweep_queue_q + 1'b1;
+    end
+  end
+
+  assign aft_init_done = sweep_done_q;
+
+  wire                   deq_wr_en = !sweep_done_q || pop_issue;
+  wire [JF_QUEUE_AW-1:0] deq_wr_queue = sweep_done_q ? cand_queue : sweep_queue_q;
+  wire [JF_DEQREP_W-1:0] deq_wr_data = sweep_done_q ? deq_new : {JF_DEQREP_W{1'b0}};
+
+  // Dequeue state, read by the look-ahead
+  jf_ram_1r1w #(
+      .DEPTH (JF_QUEUES),
+      .WIDTH (JF_DEQREP_W),
+      .ADDR_W(JF_QUEUE_AW)
+  ) u_deq_state (
+      .clk    (clk),
+      .wr_en  (deq_wr_en),
+      .wr_addr(deq_wr_queue),
+      .wr_data(deq_wr_data),
+      .rd_en  (cand_valid_la),
+      .rd_addr(cand_queue_la),
+      .rd_data(deq_state_rd)
+  );
+
+  // Dequeue replica, read by the enqueue pipeline
+  jf_ram_1r1w #(
+      .DEPTH (JF_QUEUES),
+      .WIDTH (JF_DEQREP_W),
+      .ADDR_W(JF_QUEUE_AW)
+  ) u_deq_replica (
+      .clk    (clk),
+      .wr_en  (deq_wr_en),
+      .wr_addr(deq_wr_queue),
+      .wr_data(deq_wr_data),
+      .rd_en  (qm_rep_valid),
+      .rd_addr(qm_rep_queue),
+      .rd_data(aft_rep_data)
+  );
+
+  // Head table, written by every entry that enters the tree
+  jf_ram_1r1w #(
+      .DEPTH (JF_QUEUES),
+      .WIDTH (JF_INDEX_W),
+      .ADDR_W(JF_QUEUE_AW)
+  ) u_head_table (
+      .clk    (clk),
+      .wr_en  (enter_issue),
+      .wr_addr(op_entry[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW]),
+      .wr_data(op_entry[JF_ENTRY_INDEX_LSB+:JF_INDEX_W]),
+      .rd_en  (rcl_head_rd_valid),
+      .rd_addr(rcl_head_rd_queue),
+      .rd_data(aft_head_rd_index)
+  );
+
+endmodule
