@@ -444,14 +444,15 @@ Offset Name          Type Reset        Content
 0x048  CNT_SFULL     RO   0            beats answered STORE_FULL
 0x04C  CNT_BADQ      RO   0            beats answered BAD_QUEUE
 0x050  CNT_DISABLED  RO   0            beats answered DISABLED
-0x054  CNT_POPS      RO   0            descriptors sent on the dequeue stream
+0x054  CNT_POPS      RO   0            live pops (descriptors popped for the dequeue stream)
 0x058  CNT_STALE     RO   0            stale pops
 0x05C  CNT_CLAMPS    RO   0            keys changed by the clamp
 0x060  CNT_FLUSHED   RO   0            descriptors discarded by flushes
 0x080  QSEL          RW   0            31:0 queue selected for 0x084 to 0x09C
 ====== ============= ==== ============ ===============================================
 
-The counters are 32 bits and wrap. A POLICY write is accepted only while
+The counters are 32 bits and wrap. Pop counters count at the pop decision,
+before the descriptor reaches the output FIFO. A POLICY write is accepted only while
 STATUS.DRAINED is 1. Otherwise it is ignored and sets ERROR.POLICY. Values
 outside the five policies are ignored in the same way. A QUEUE_COUNT above
 16,384 is stored as 16,384.
@@ -472,7 +473,7 @@ Offset Name       Type Reset   Content
 0x090  QCAP       RW   0xFFFF  15:0 occupancy cap in descriptors
 0x094  QDEPTH     RO   0       15:0 occupancy
 0x098  QDROPS     RO   0       dropped and flushed descriptors of the queue
-0x09C  QPOPS      RO   0       descriptors of the queue sent on the dequeue stream
+0x09C  QPOPS      RO   0       live pops of the queue
 ====== ========== ==== ======= =====================================================
 
 ENABLE reads the enable in force. PENDING is set while an enable is held.
