@@ -5,6 +5,7 @@ rtl/lib/jf_fifo.v
 rtl/jf_qm_store.v
 rtl/jf_qm_free.v
 rtl/jf_qm_pipe.v
+rtl/jf_qm_commit.v
 rtl/jf_qm.v
 rtl/jf_rank_window.v
 rtl/jf_rank_clamp.v

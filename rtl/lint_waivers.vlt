@@ -11,3 +11,9 @@
 // and no unit declares such a name. Verilator loses the file of a header
 // read a second time, so the waiver matches the message, not the file.
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'JF_*"
+
+// Observation and accounting signals of the top level are read only by the
+// bound checkers and monitors under dv/sva, which lint does not include.
+lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: 'qm_qop_commit_*"
+lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: '*_dbg_*"
+lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: 'aft_pop_index'"
