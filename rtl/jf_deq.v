@@ -59,6 +59,22 @@ module jf_deq (
   localparam [JF_DEQ_FIFO_AW:0] ROOM_LEVEL = ROOM_LAST[JF_DEQ_FIFO_AW:0];
 
   // ==========================================================================
+  // Port opening
+  // ==========================================================================
+
+  reg ports_open_q;
+
+  // The block's ports open one cycle after regs_init_done, and credit returns
+  // count from that cycle on like every other transfer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_open_q <= 1'b0;
+    end else begin
+      ports_open_q <= regs_init_done;
+    end
+  end
+
+  // ==========================================================================
   // Pop register
   // ==========================================================================
 
@@ -109,14 +125,14 @@ module jf_deq (
       .rst_n  (rst_n),
       .wr_en  (pop_valid_q),
       .wr_data({pop_key_q, pop_handle_q, pop_len_q, pop_queue_q}),
-      .rd_en  (m_deq_tready && regs_init_done),
+      .rd_en  (m_deq_tready && ports_open_q),
       .rd_data(fifo_head),
       .empty  (fifo_empty),
       .full   (fifo_full_unused),
       .count  (fifo_level)
   );
 
-  assign m_deq_tvalid = !fifo_empty && regs_init_done;
+  assign m_deq_tvalid = !fifo_empty && ports_open_q;
   assign m_deq_tdata  = {{RESERVED_W{1'b0}}, fifo_head};
 
   wire fifo_read = m_deq_tvalid && m_deq_tready;
@@ -129,7 +145,7 @@ module jf_deq (
 
   reg [JF_BALANCE_W-1:0] balance_q;
 
-  wire credit_add = mac_credit_valid && regs_init_done;
+  wire credit_add = mac_credit_valid && ports_open_q;
 
   wire signed [SUM_W-1:0] balance_ext = {balance_q[JF_BALANCE_W-1], balance_q};
   wire signed [SUM_W-1:0] limit_ext = {regs_credit_limit[JF_BALANCE_W-1], regs_credit_limit};
@@ -181,7 +197,7 @@ module jf_deq (
     if (!rst_n) begin
       grant_q <= 1'b0;
     end else begin
-      grant_q <= regs_init_done && (balance_next > 0) && room_next;
+      grant_q <= ports_open_q && (balance_next > 0) && room_next;
     end
   end
 

@@ -56,7 +56,7 @@ module jf_deq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) aft_pop_valid |-> deq_grant);
 
   a_no_grant_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !regs_init_done |-> !deq_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) !regs_init_done |=> !deq_grant);
 
   // ==========================================================================
   // Output FIFO
