@@ -90,8 +90,8 @@ module jf_rank_chk (
       a_class_span :
       assert property (@(posedge clk) disable iff (!rst_n)
           !sp_mode || rank_sp_empty[k] ||
-          (JF_WROUND_W'(rank_sp_rh[k*JF_WROUND_W+:JF_WROUND_W] -
-                        rank_sp_rb[k*JF_WROUND_W+:JF_WROUND_W]) <= SP_SPAN));
+          (rank_sp_rh[k*JF_WROUND_W+:JF_WROUND_W] - rank_sp_rb[k*JF_WROUND_W+:JF_WROUND_W] <=
+           SP_SPAN));
     end
   endgenerate
 
@@ -108,8 +108,8 @@ module jf_rank_chk (
   a_enter_in_class_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       !enter || !sp_mode || rank_sp_empty[enter_class] ||
-      (JF_WROUND_W'(enter_round - class_low) <=
-       JF_WROUND_W'(rank_sp_rb[enter_class*JF_WROUND_W+:JF_WROUND_W] + SP_SPAN - class_low)));
+      (enter_round - class_low <=
+       rank_sp_rb[enter_class*JF_WROUND_W+:JF_WROUND_W] + SP_SPAN - class_low));
 
   a_enter_key_matches :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -79,11 +79,11 @@ module jf_reclaim_chk (
   // The push FIFO issues at most one push a cycle and holds at most its depth
   a_push_read_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      8'(aft_push_rd_count - push_rd_seen) <= 8'd1);
+      aft_push_rd_count - push_rd_seen <= 8'd1);
 
   a_push_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      8'(aft_push_wr_count - aft_push_rd_count) <= 8'(JF_PUSH_FIFO_DEPTH));
+      aft_push_wr_count - aft_push_rd_count <= 8'(JF_PUSH_FIFO_DEPTH));
 
   a_passed_in_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) passed_records <= record_count);
