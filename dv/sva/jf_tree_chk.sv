@@ -1,0 +1,506 @@
+// ============================================================================
+// jf_tree_chk.sv : PIFO tree invariants, hazards and op rules
+// ============================================================================
+
+module jf_tree_chk (
+    clk,
+    rst_n,
+    tree_sp_mode,
+    tree_op_valid,
+    tree_op_ready,
+    tree_op_kind,
+    tree_op_entry,
+    tree_op_clamp,
+    tree_pop_entry,
+    tree_first_valid,
+    tree_first_entry,
+    tree_first_young,
+    tree_second_valid,
+    tree_second_entry,
+    tree_count,
+    tree_empty
+);
+
+  `include "jf_params.vh"
+  `include "jf_defs.vh"
+
+  // verilog_format: off
+  localparam int W       = JF_TREE_WAYS;
+  localparam int TW      = JF_TREE_TAG_W;
+  localparam int EW      = JF_ENTRY_W;
+  localparam int FF      = JF_TREE_FF_LEVELS;
+  localparam int LEVELS  = JF_TREE_LEVELS;
+  localparam int KEY_LSB = JF_ENTRY_KEY_LSB;
+  // verilog_format: on
+
+  input logic                  clk;
+  input logic                  rst_n;
+  input logic                  tree_sp_mode;
+  input logic                  tree_op_valid;
+  input logic                  tree_op_ready;
+  input logic [   JF_OP_W-1:0] tree_op_kind;
+  input logic [JF_ENTRY_W-1:0] tree_op_entry;
+  input logic [JF_CLAMP_W-1:0] tree_op_clamp;
+  input logic [JF_ENTRY_W-1:0] tree_pop_entry;
+  input logic                  tree_first_valid;
+  input logic [JF_ENTRY_W-1:0] tree_first_entry;
+  input logic                  tree_first_young;
+  input logic                  tree_second_valid;
+  input logic [JF_ENTRY_W-1:0] tree_second_entry;
+  input logic [          15:0] tree_count;
+  input logic                  tree_empty;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic int subtree_size(int lvl);
+    int span = 1;
+    int total = 0;
+    for (int l = lvl + 1; l < LEVELS; l++) begin
+      span  = span * W;
+      total = total + span;
+    end
+    return total;
+  endfunction
+
+  function automatic int count_width(int lvl);
+    int width = $clog2(subtree_size(lvl) + 1);
+    return (width < 1) ? 1 : width;
+  endfunction
+
+  // Key order of the specification, without clamp outcomes
+  function automatic logic key_lt(logic [JF_KEY_W-1:0] a, logic [JF_KEY_W-1:0] b, logic sp);
+    logic [JF_KEY_W-1:0] key_diff;
+    logic [JF_ROUND_W-1:0] round_diff;
+    key_diff   = a - b;
+    round_diff = a[JF_ROUND_W-1:0] - b[JF_ROUND_W-1:0];
+    if (sp && (a[15:13] != b[15:13])) return a[15:13] < b[15:13];
+    if (sp) return round_diff[JF_ROUND_W-1];
+    return key_diff[JF_KEY_W-1];
+  endfunction
+
+  logic started_q;
+  logic op_fire;
+  logic head_op;
+  logic insert_op;
+
+  assign op_fire   = tree_op_valid && tree_op_ready;
+  assign head_op   = (tree_op_kind == JF_OP_POP) || (tree_op_kind == JF_OP_REPLACE);
+  assign insert_op = (tree_op_kind == JF_OP_PUSH) || (tree_op_kind == JF_OP_REPLACE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started_q <= 1'b0;
+    else started_q <= 1'b1;
+  end
+
+  // ==========================================================================
+  // Operation interface
+  // ==========================================================================
+
+  logic [EW-1:0] cand_q;
+
+  always_ff @(posedge clk) begin
+    cand_q <= (op_fire && head_op && !tree_first_young) ? tree_second_entry : tree_first_entry;
+  end
+
+  op_kind_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_op_valid |-> tree_op_kind != JF_OP_NONE);
+
+  insert_clamp_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tree_op_valid && insert_op |-> tree_op_clamp != 2'd3);
+
+  push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_fire && (tree_op_kind == JF_OP_PUSH) |-> tree_count < 16'(JF_TREE_ENTRIES));
+
+  pop_has_visible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_fire && head_op |->
+                   (tree_first_young ? tree_second_valid : tree_first_valid));
+
+  pop_skips_young :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_fire && head_op && tree_first_young |-> tree_pop_entry != tree_first_entry);
+
+  pop_takes_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   started_q && op_fire && head_op |-> tree_pop_entry == cand_q);
+
+  young_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   started_q |-> tree_first_young == ($past(
+                       op_fire && insert_op
+                   ) && tree_first_valid && (tree_first_entry == $past(
+                       tree_op_entry
+                   ))));
+
+  bubble_follows_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   started_q && !tree_op_ready |-> $past(op_fire));
+
+  count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   started_q |-> tree_count == $past(
+                       tree_count
+                   ) + 16'($past(
+                       op_fire && (tree_op_kind == JF_OP_PUSH)
+                   )) - 16'($past(
+                       op_fire && (tree_op_kind == JF_OP_POP)
+                   )));
+
+  empty_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_empty == (tree_count == 16'd0));
+
+  first_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_first_valid == !tree_empty);
+
+  // ==========================================================================
+  // Flip-flop levels
+  // ==========================================================================
+
+  localparam int FF_NODES_MAX = 1 << ((FF - 1) * TW);
+
+  logic [EW-1:0] ff_ent_a[FF][FF_NODES_MAX][W];
+  logic          ff_vld_a[FF][FF_NODES_MAX][W];
+  logic [TW-1:0] ff_tag_a[FF][FF_NODES_MAX][W];
+
+  for (genvar k = 0; k < FF; k++) begin : g_ff
+    // verilog_format: off
+    localparam int NODES   = 1 << (k * TW);
+    localparam int CW      = count_width(k);
+    localparam int VLD_OFF = W * EW;
+    localparam int TAG_OFF = VLD_OFF + W;
+    localparam int CNT_OFF = TAG_OFF + W * TW;
+    localparam int NODE_W  = CNT_OFF + W * CW;
+    localparam int P_CW    = (k == 0) ? 1 : count_width(k - 1);
+    localparam int P_NODE_W = (k == 0) ? 1 : CNT_OFF + W * P_CW;
+    localparam int C_CW    = (k + 1 < FF) ? count_width(k + 1) : 1;
+    localparam int C_NODE_W = CNT_OFF + W * C_CW;
+    // verilog_format: on
+
+    wire [NODES*NODE_W-1:0] nodes = jf_tree.g_ff[k].nodes;
+
+    for (genvar n = 0; n < NODES; n++) begin : g_node
+      wire [NODE_W-1:0] node = nodes[n*NODE_W+:NODE_W];
+
+      for (genvar i = 0; i < W; i++) begin : g_slot
+        assign ff_ent_a[k][n][i] = node[i*EW+:EW];
+        assign ff_vld_a[k][n][i] = node[VLD_OFF+i];
+        assign ff_tag_a[k][n][i] = node[TAG_OFF+i*TW+:TW];
+      end
+      logic             shape_ok;
+      logic             order_ok;
+      logic             heap_ok;
+      logic             count_ok;
+      int               occupancy;
+      int               parent_count;
+
+      always_comb begin
+        logic [W-1:0] tag_seen;
+        logic [TW-1:0] tag_i;
+        logic [JF_KEY_W-1:0] child_key;
+        int child;
+        child_key  = '0;
+        child      = 0;
+        shape_ok  = 1'b1;
+        order_ok  = 1'b1;
+        heap_ok   = 1'b1;
+        occupancy = 0;
+        tag_seen  = '0;
+        for (int i = 0; i < W; i++) begin
+          tag_i = node[TAG_OFF+i*TW+:TW];
+          tag_seen[tag_i] = 1'b1;
+          occupancy += int'(node[VLD_OFF+i]) + int'(node[CNT_OFF+i*CW+:CW]);
+          if (i > 0 && node[VLD_OFF+i] && !node[VLD_OFF+i-1]) shape_ok = 1'b0;
+          if (i > 0 && node[VLD_OFF+i] &&
+              key_lt(node[i*EW+KEY_LSB+:JF_KEY_W], node[(i-1)*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode))
+            order_ok = 1'b0;
+          // A free slot heads an empty subtree
+          if (!node[VLD_OFF+i] && (node[CNT_OFF+tag_i*CW+:CW] != '0)) shape_ok = 1'b0;
+          if (node[VLD_OFF+i] && (node[CNT_OFF+tag_i*CW+:CW] != '0)) begin
+            child = n * W + int'(tag_i);
+            if (k + 1 < FF) child_key = jf_tree.g_ff[(k+1<FF)?k+1:k].nodes[child*C_NODE_W+KEY_LSB+:JF_KEY_W];
+            else child_key = jf_tree.mirror[child*EW+KEY_LSB+:JF_KEY_W];
+            // The first RAM level catches up one cycle after the op
+            if ((k + 1 < FF) || !(g_ram[0].st_active && (int'(g_ram[0].st_node) == child)))
+              if (key_lt(child_key, node[i*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode))
+                heap_ok = 1'b0;
+          end
+        end
+        if (tag_seen != '1) shape_ok = 1'b0;
+
+        parent_count = int'(tree_count);
+        if (k > 0)
+          parent_count = int'(jf_tree.g_ff[(k==0)?0:k-1].nodes[(n/W)*P_NODE_W+CNT_OFF+(n%W)*P_CW+:P_CW]);
+        count_ok = (occupancy == parent_count);
+      end
+
+      node_shape :
+      assert property (@(posedge clk) disable iff (!rst_n) shape_ok);
+
+      node_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+
+      node_heap :
+      assert property (@(posedge clk) disable iff (!rst_n) heap_ok);
+
+      node_occupancy :
+      assert property (@(posedge clk) disable iff (!rst_n) count_ok);
+    end
+  end
+
+  // ==========================================================================
+  // Key window on the flip-flop levels
+  // ==========================================================================
+
+  logic window_ok;
+
+  always_comb begin
+    logic [JF_KEY_W-1:0] class_min [8];
+    logic [7:0] class_seen;
+    logic [JF_KEY_W-1:0] key;
+    logic [JF_KEY_W-1:0] span;
+    logic [JF_ROUND_W-1:0] round_span;
+    window_ok  = 1'b1;
+    class_seen = '0;
+    key        = '0;
+    span       = '0;
+    round_span = '0;
+    for (int c = 0; c < 8; c++) class_min[c] = '0;
+    // Smallest key of each class first, then every key against it
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int k = 0; k < FF; k++) begin
+        for (int n = 0; n < (1 << (k * TW)); n++) begin
+          for (int i = 0; i < W; i++) begin
+            logic valid;
+            logic [2:0] cls;
+            valid = ff_vld_a[k][n][i];
+            key   = ff_ent_a[k][n][i][KEY_LSB+:JF_KEY_W];
+            cls   = tree_sp_mode ? key[15:13] : 3'd0;
+            if (valid && pass == 0) begin
+              if (!class_seen[cls] || key_lt(key, class_min[cls], tree_sp_mode)) class_min[cls] = key;
+              class_seen[cls] = 1'b1;
+            end
+            if (valid && pass == 1) begin
+              span       = key - class_min[cls];
+              round_span = key[JF_ROUND_W-1:0] - class_min[cls][JF_ROUND_W-1:0];
+              if (!tree_sp_mode && span > 16'(JF_WINDOW_SPAN)) window_ok = 1'b0;
+              if (tree_sp_mode && round_span > JF_ROUND_W'(JF_SP_WINDOW_SPAN)) window_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  key_window :
+  assert property (@(posedge clk) disable iff (!rst_n) window_ok);
+
+  // ==========================================================================
+  // RAM levels
+  // ==========================================================================
+
+  for (genvar r = 0; r < LEVELS - FF; r++) begin : g_ram
+    // verilog_format: off
+    localparam int LEVEL   = FF + r;
+    localparam bit LEAF    = (LEVEL == LEVELS - 1);
+    localparam int NODES   = 1 << (LEVEL * TW);
+    localparam int AW      = LEVEL * TW;
+    localparam int CW      = count_width(LEVEL);
+    localparam int PCW     = count_width(LEVEL - 1);
+    localparam int VLD_OFF = W * EW;
+    localparam int TAG_OFF = VLD_OFF + W;
+    localparam int PARENT_W = TAG_OFF + W * TW;
+    // verilog_format: on
+
+    wire [   JF_OP_W-1:0] st_kind = jf_tree.g_ram[r].u_level.st_kind;
+    wire                  st_active = (st_kind != JF_OP_NONE);
+    wire [        AW-1:0] st_node = jf_tree.g_ram[r].u_level.st_node;
+    wire [       PCW-1:0] st_pcnt = jf_tree.g_ram[r].u_level.st_pcnt;
+    wire [        EW-1:0] ent_head = jf_tree.g_ram[r].u_level.ent[EW-1:0];
+    wire [         W-1:0] vld = jf_tree.g_ram[r].u_level.vld;
+    wire [      W*CW-1:0] cnt = jf_tree.g_ram[r].u_level.cnt;
+    wire [      W*EW-1:0] ent_new = jf_tree.g_ram[r].u_level.ent_new;
+    wire [         W-1:0] vld_new = jf_tree.g_ram[r].u_level.vld_new;
+    wire [      W*TW-1:0] tag_new = jf_tree.g_ram[r].u_level.tag_new;
+    wire [      W*CW-1:0] cnt_new = jf_tree.g_ram[r].u_level.cnt_new;
+
+    // Heads as last computed, kept here to check the arrays and bypasses
+    logic [EW-1:0] shadow_head[NODES];
+
+    always_ff @(posedge clk) begin
+      if (st_active) shadow_head[st_node] <= ent_new[EW-1:0];
+    end
+
+    logic [JF_KEY_W-1:0] parent_key;
+    logic          parent_valid;
+
+    // Parent slot of this node, from the level above as it stands
+    if (r == 0) begin : g_parent_ff
+      always_comb begin
+        parent_key   = '0;
+        parent_valid = 1'b0;
+        for (int i = 0; i < W; i++) begin
+          if (ff_tag_a[FF-1][int'(st_node)>>TW][i] == st_node[TW-1:0]) begin
+            parent_key   = ff_ent_a[FF-1][int'(st_node)>>TW][i][KEY_LSB+:JF_KEY_W];
+            parent_valid = ff_vld_a[FF-1][int'(st_node)>>TW][i];
+          end
+        end
+      end
+    end else begin : g_parent_ram
+      wire [PARENT_W-1:0] parent_node = g_ram[r-1].g_inner.wr_low;
+
+      always_comb begin
+        parent_key   = '0;
+        parent_valid = 1'b0;
+        for (int i = 0; i < W; i++) begin
+          if (parent_node[TAG_OFF+i*TW+:TW] == st_node[TW-1:0]) begin
+            parent_key   = parent_node[i*EW+KEY_LSB+:JF_KEY_W];
+            parent_valid = parent_node[VLD_OFF+i];
+          end
+        end
+      end
+    end
+
+    logic read_ok;
+    logic shape_ok;
+    logic order_ok;
+    logic count_ok;
+    logic parent_ok;
+    logic head_read_ok;
+    int   occ_old;
+    int   occ_new;
+    int   expect_new;
+
+    always_comb begin
+      logic [W-1:0] tag_seen;
+      occ_old    = 0;
+      occ_new    = 0;
+      shape_ok   = 1'b1;
+      order_ok   = 1'b1;
+      tag_seen   = '0;
+      for (int i = 0; i < W; i++) begin
+        occ_old += int'(vld[i]) + (LEAF ? 0 : int'(cnt[i*CW+:CW]));
+        occ_new += int'(vld_new[i]) + (LEAF ? 0 : int'(cnt_new[i*CW+:CW]));
+        tag_seen[tag_new[i*TW+:TW]] = 1'b1;
+        if (i > 0 && vld_new[i] && !vld_new[i-1]) shape_ok = 1'b0;
+        if (i > 0 && vld_new[i] &&
+            key_lt(ent_new[i*EW+KEY_LSB+:JF_KEY_W], ent_new[(i-1)*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode))
+          order_ok = 1'b0;
+      end
+      if (!LEAF && tag_seen != '1) shape_ok = 1'b0;
+
+      case (st_kind)
+        JF_OP_PUSH: expect_new = int'(st_pcnt) + 1;
+        JF_OP_POP:  expect_new = int'(st_pcnt) - 1;
+        default:    expect_new = int'(st_pcnt);
+      endcase
+      read_ok  = (occ_old == int'(st_pcnt));
+      count_ok = (occ_new == expect_new);
+
+      parent_ok = !vld_new[0] ||
+          (parent_valid && !key_lt(ent_new[KEY_LSB+:JF_KEY_W], parent_key, tree_sp_mode));
+
+      // Node read against the head last computed for it
+      head_read_ok = !vld[0] || (ent_head == shadow_head[st_node]);
+    end
+
+    read_occupancy :
+    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> read_ok);
+
+    read_head :
+    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> head_read_ok);
+
+    written_shape :
+    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> shape_ok && order_ok);
+
+    written_occupancy :
+    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> count_ok);
+
+    written_heap :
+    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> parent_ok);
+
+    if (r > 0) begin : g_parent_write
+      parent_in_write_stage :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       st_active |-> jf_tree.g_ram[r-1].u_level.wr_valid &&
+                       (jf_tree.g_ram[r-1].u_level.wr_node == st_node[AW-1:TW]));
+    end
+
+    if (LEAF) begin : g_leaf
+      leaf_has_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (st_kind == JF_OP_PUSH) |-> !(&vld));
+    end else begin : g_inner
+      wire [W*EW-1:0] child_heads = jf_tree.g_ram[r].u_level.child_heads;
+      wire            refill_valid = jf_tree.g_ram[r].u_level.refill_valid;
+      wire [  TW-1:0] head_tag = jf_tree.g_ram[r].u_level.head_tag;
+      logic           heads_match;
+
+      // Write stage, read by the level below as its parent node
+      wire [PARENT_W-1:0] wr_low = jf_tree.g_ram[r].u_level.wr_data[PARENT_W-1:0];
+
+      always_comb begin
+        heads_match = 1'b1;
+        for (int j = 0; j < W; j++) begin
+          if ((cnt[j*CW+:CW] != '0) &&
+              (child_heads[j*EW+:EW] != g_ram[r+1].shadow_head[{st_node, TW'(j)}]))
+            heads_match = 1'b0;
+        end
+      end
+
+      // Child heads come from the head array with its bypass
+      child_heads_current :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       st_active && (st_kind != JF_OP_PUSH) |-> heads_match);
+
+      // The hazard rule keeps a refill away from a head computed this cycle
+      refill_not_in_flight :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       st_active && (st_kind != JF_OP_PUSH) && refill_valid |->
+                       !(g_ram[r+1].st_active && (g_ram[r+1].st_node == {st_node, head_tag})));
+    end
+  end
+
+  // ==========================================================================
+  // Mirror refill at the last flip-flop level
+  // ==========================================================================
+
+  localparam int X_AW = FF * TW;
+
+  wire          ff_refill_used = op_fire && head_op && jf_tree.g_ff[FF-1].hole &&
+      jf_tree.g_ff[FF-1].refill_valid;
+  wire [X_AW-1:0] ff_refill_node = {jf_tree.g_ff[FF-1].hp_idx, jf_tree.g_ff[FF-1].hp_next};
+
+  mirror_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ff_refill_used |->
+                   !(g_ram[0].st_active && (g_ram[0].st_node == ff_refill_node)));
+
+  mirror_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ff_refill_used |->
+                   jf_tree.g_ff[FF-1].refill == g_ram[0].shadow_head[ff_refill_node]);
+
+endmodule
+
+bind jf_tree jf_tree_chk u_tree_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tree_sp_mode     (tree_sp_mode),
+    .tree_op_valid    (tree_op_valid),
+    .tree_op_ready    (tree_op_ready),
+    .tree_op_kind     (tree_op_kind),
+    .tree_op_entry    (tree_op_entry),
+    .tree_op_clamp    (tree_op_clamp),
+    .tree_pop_entry   (tree_pop_entry),
+    .tree_first_valid (tree_first_valid),
+    .tree_first_entry (tree_first_entry),
+    .tree_first_young (tree_first_young),
+    .tree_second_valid(tree_second_valid),
+    .tree_second_entry(tree_second_entry),
+    .tree_count       (tree_count),
+    .tree_empty       (tree_empty)
+);
