@@ -92,7 +92,8 @@ $(BUILD)/lint/%.slang.ok: $(RTL_SOURCES) $(MACRO_MODELS) $(LINT_WAIVERS)
 # never turn into flip-flops here. The small build keeps behavioral RAMs,
 # which stay memory cells. Any latch cell fails the run, and check -assert
 # fails it on a combinational loop, an undriven or a multiply driven net. The
-# log must also show the check pass itself, so a script cut short fails.
+# log must also show the check pass itself, so a script cut short fails. An
+# array above 4,096 bits outside the RAM wrappers fails it too.
 ELAB_BUILDS := full small
 
 elab_f_full    := $(RTL_F_FULL)
@@ -108,8 +109,10 @@ elab_script = \
   proc; \
   flatten; \
   opt_clean; \
+  memory_collect; \
   tee -q -o $(BUILD)/elab/$(1).stat stat; \
   tee -q -o $(BUILD)/elab/$(1).latches dump t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  tee -q -o $(BUILD)/elab/$(1).memories dump t:$$mem_v2; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   check -assert
 
@@ -124,6 +127,12 @@ $(BUILD)/elab/%.ok: $(RTL_SOURCES)
 	       grep -h 'attribute .src' $(@D)/$*.latches 2>/dev/null | sed 's/^ */latch at /'; exit 1; }
 	@grep -q 'Found and reported 0 problems' $(@D)/$*.log \
 	  || { echo "elab: $* log has no clean check section"; exit 1; }
+	@awk '/attribute .src/ { src = $$3 } \
+	  /^ *cell .mem_v2/ { name = $$3; wrapper = (src ~ /jf_ram_1r?1?w\.v/) } \
+	  /parameter .WIDTH/ { width = $$3 } \
+	  /parameter .SIZE/ && !wrapper && width * $$3 > 4096 { \
+	    print "elab: array " name " of " width * $$3 " bits outside the RAM wrappers"; bad = 1 } \
+	  END { exit bad }' $(@D)/$*.memories
 	@touch $@
 
 # ============================================================================
@@ -218,9 +227,10 @@ $(SYNTH_DIR)/timing.rpt: $(SYNTH_DIR)/$(TOP).v syn/sta.tcl syn/jf_pifo.sdc
 # Layout, small build
 # ============================================================================
 
-PNR_DIR  := $(BUILD)/pnr
-PNR_VARS := DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
-            REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL))
+PNR_DIR   := $(BUILD)/pnr
+PNR_CORES ?= 2
+PNR_VARS  := DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
+             REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL)) NUM_CORES=$(PNR_CORES)
 PNR_REPORT := $(PNR_DIR)/reports/asap7/jf_pifo_small/base/jf_signoff.rpt
 
 # The flow pipes its tools through tee, so the verdict is read from the report
