@@ -187,10 +187,12 @@ module jf_qm_pipe (
   // verilog_format: on
 
   // ==========================================================================
-  // Commit bus and decision bus registers
+  // Decision bus registers
   // ==========================================================================
 
-  // Decisions of the previous cycle (dq) and the one before (dqq)
+  // Decisions of the previous cycle (dq) and the one before (dqq). E0 checks
+  // both, so a dequeue replica written up to two cycles after its decision
+  // still reads correctly.
   reg                   dqq_valid;
   reg [         AW-1:0] dqq_qaddr;
   reg [JF_DEQREP_W-1:0] dqq_deq;
