@@ -3,8 +3,9 @@
 // lint_waivers.vlt : lint waivers for Verilator and slang
 // ============================================================================
 //
-// Every waiver names one rule, with its reason on the line above. Verilator reads this file as a configuration file, and the Makefile
-// passes each "// slang: <option>" line to slang.
+// Every waiver names one rule, with its reason on the line above. Verilator
+// reads this file as a configuration file, and the Makefile passes each
+// "// slang: <option>" line to slang.
 
 // The shared include files are read inside every module body, and each
 // module uses only some of their localparams. Their names all start with JF_
