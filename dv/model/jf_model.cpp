@@ -1234,7 +1234,7 @@ Model::WriteOutcome Model::reg_write(uint32_t addr, uint32_t data, uint32_t strb
       return out;
     }
     int field = field_of(addr);
-    if (field < 0) return out;
+    if (field < 0 || field == QF_DEPTH) return out;
     out.per_queue = true;
     out.token     = next_token_++;
     qop_requests_.push_back({out.token, QopRequest{qsel_, field, true, data, cycle}});
@@ -1261,15 +1261,7 @@ void Model::reg_write_response(uint32_t addr, uint64_t bvalid_cycle, const Write
   if (outcome.per_queue) {
     auto result = qop_results_.find(outcome.token);
     if (result == qop_results_.end() || !result->second.done) {
-      auto request = std::find_if(qop_requests_.begin(), qop_requests_.end(),
-                                  [&](const std::pair<uint64_t, QopRequest> &r) {
-                                    return r.first == outcome.token;
-                                  });
-      if (request != qop_requests_.end() && request->second.field == QF_DEPTH) {
-        qop_requests_.erase(request);
-      } else {
-        fail("write response of offset %03x before its per-queue commit", addr);
-      }
+      fail("write response of offset %03x before its per-queue commit", addr);
     } else if (bvalid_cycle > result->second.cycle + QOP_RESPONSE_MAX) {
       fail("write response of offset %03x came %llu cycles after its commit", addr,
            (unsigned long long)(bvalid_cycle - result->second.cycle));
@@ -1376,17 +1368,20 @@ void Model::check_read(uint32_t addr, uint32_t data, int rresp, const ReadOutcom
     return;
   }
 
-  // Values that may move while the read is in flight
-  uint64_t from = request_cycle > READ_SLACK ? request_cycle - READ_SLACK : 0;
-  auto in_window = [&](auto predicate) {
+  // A counter read includes every event before its address handshake. Status
+  // values have no stated sampling cycle, so they may lag by a few cycles.
+  uint64_t from         = request_cycle > READ_SLACK ? request_cycle - READ_SLACK : 0;
+  uint64_t counter_from = request_cycle > 0 ? request_cycle - 1 : 0;
+  auto in_range = [&](uint64_t first, auto predicate) {
     for (const Snapshot &s : history_) {
-      if (s.cycle + 1 < from || s.cycle > response_cycle) continue;
+      if (s.cycle < first || s.cycle > response_cycle) continue;
       if (predicate(s)) return true;
     }
     return false;
   };
+  auto in_window = [&](auto predicate) { return in_range(from, predicate); };
   auto counter_check = [&](const char *name, uint32_t Counters::*field) {
-    if (!in_window([&](const Snapshot &s) { return s.counters.*field == data; }))
+    if (!in_range(counter_from, [&](const Snapshot &s) { return s.counters.*field == data; }))
       fail("%s read %u, the model held %u at the request and %u now", name, data,
            history_.empty() ? 0 : history_.back().counters.*field, counters.*field);
   };
@@ -1439,7 +1434,7 @@ void Model::check_read(uint32_t addr, uint32_t data, int rresp, const ReadOutcom
       bool nonempty = (data >> 16) & 1;
       if (data >> 17) fail("WINDOW_BASE reserved bits read %08x", data);
       if (!in_window([&](const Snapshot &s) {
-            return s.tree_nonempty == nonempty && (!nonempty || s.root == (data & 0xFFFF));
+            return s.tree_nonempty == nonempty && (nonempty ? s.root : 0) == (data & 0xFFFF);
           }))
         fail("WINDOW_BASE read %05x, model root %04x (tree %s)", data, root_key(),
              tree_.empty() ? "empty" : "not empty");
@@ -1466,9 +1461,9 @@ void Model::check_read(uint32_t addr, uint32_t data, int rresp, const ReadOutcom
     case REG_CNT_CLAMPS: counter_check("CNT_CLAMPS", &Counters::clamps); break;
     case REG_CNT_FLUSHED: counter_check("CNT_FLUSHED", &Counters::flushed); break;
     case REG_CNT_POPS:
-      // Sent once on the stream, so anything from sent to decided is allowed
-      if (!in_window([&](const Snapshot &s) {
-            return data >= s.counters.sent && data <= s.counters.pops;
+      if (!in_range(counter_from, [&](const Snapshot &s) {
+            return strict_pop_counters ? s.counters.sent == data
+                                       : data >= s.counters.sent && data <= s.counters.pops;
           }))
         fail("CNT_POPS read %u, the model sent %u and decided %u", data, counters.sent,
              counters.pops);
@@ -1481,8 +1476,9 @@ void Model::check_read(uint32_t addr, uint32_t data, int rresp, const ReadOutcom
       uint32_t q = uint32_t(outcome.token);
       const QueueState &s = queues_[q];
       bool ok = false;
-      for (uint64_t c = from; c <= response_cycle && !ok; c++) {
+      for (uint64_t c = counter_from; c <= response_cycle && !ok; c++) {
         if (addr == REG_QDROPS) ok = count_at(q, c, 0, s.drops) == data;
+        else if (strict_pop_counters) ok = count_at(q, c, 2, s.pops_sent) == data;
         else ok = data >= count_at(q, c, 2, s.pops_sent) && data <= count_at(q, c, 1, s.pops_decided);
       }
       if (!ok)

@@ -12,7 +12,7 @@ PACKETS = 1000
 
 # SP class and EDF budget (64 ns ticks) of each queue
 CLASSES = [0, 1, 2, 3, 4, 5, 6, 7, 2, 5]
-BUDGETS = [24, 40, 64, 96, 128, 160, 200, 256, 48, 320]
+BUDGETS = [16, 24, 32, 48, 64, 96, 128, 160, 40, 200]
 
 # Typical packet sizes of each queue, drawn with equal weight
 SIZES = [
@@ -32,7 +32,7 @@ SIZES = [
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=7)
-    parser.add_argument("--load", type=float, default=1.08)
+    parser.add_argument("--load", type=float, default=1.43)
     parser.add_argument("--output", default="dv/tests/cases/fidelity_10q_1000p.txt")
     args = parser.parse_args()
     rng = random.Random(args.seed)

@@ -76,41 +76,24 @@ static uint64_t wait_pop_of(Harness &h, uint32_t queue, uint64_t limit) {
 // ============================================================================
 
 // An enqueue of a queue commits in the cycle that pops its last descriptor.
-// The pop time is calibrated once and the beat is then placed around it.
+// A lone beat is followed by a second beat of its queue after every gap from
+// 0 to 15 cycles, with pops free to run, so the second commit sweeps across
+// the pop of the first.
 JF_TEST(corner_enq_last_pop) {
   h.reset();
-  const uint32_t filler = 0;
-  const uint32_t target = 1;
-  int64_t offset = 0;
-  for (int round = 0; round < 14; round++) {
-    exhaust_credits(h, filler);
-    h.send(target, 64, 10);
-    h.run_until([&] { return h.model().tree_size() >= 1 && h.enq_waiting() == 0; }, 200,
-                "head entry");
-    h.run(12);
-    if (round == 0) {
-      uint64_t release = h.cycle;
-      h.mac_return(1);
-      offset = int64_t(wait_pop_of(h, target, 400)) - int64_t(release);
-      h.run(20);
-      h.send(target, 64, 10);
-    } else {
-      int delta         = round - 7;
-      int64_t release   = int64_t(h.cycle) + 20;
-      int64_t accept_at = release + offset + delta - COMMIT_DELAY;
-      h.pause_enqueue(true);
-      h.send(target, 64, 11);
-      for (int64_t c = int64_t(h.cycle); c < release + 60; c = int64_t(h.cycle)) {
-        if (c == release) h.mac_return(1);
-        if (c == accept_at) h.pause_enqueue(false);
-        h.tick();
-      }
-      h.pause_enqueue(false);
+  uint32_t nq = queues_in_build();
+  for (int round = 0; round < 6; round++) {
+    for (uint32_t gap = 0; gap < 16; gap++) {
+      uint32_t q = (gap + uint32_t(round)) % nq;
+      h.send(q, 64, 10);
+      h.run_until([&] { return h.enq_waiting() == 0; }, 100, "first beat");
+      h.run(gap);
+      h.send(q, 64, 11);
+      if (round % 2) h.send((q + 1) % nq, 64, 5);
+      h.settle();
     }
-    restore_credits(h);
-    h.settle();
   }
-  h.require_cover("enq_meets_last_pop");
+  h.require_cover("enq_meets_last_pop", 4);
 }
 
 // Pushes and replaces back to back at full rate with keys near the minimum,
@@ -594,7 +577,8 @@ JF_TEST(sr6_sp_disable_reclaim) {
 
   // Class 0 queues stay backlogged from here on
   auto feed = [&] {
-    if (h.enq_waiting() < 2 && h.model().queued() < uint64_t(busy) + depth)
+    uint64_t others = h.model().queued() - h.model().queue(victim).fifo.size();
+    if (h.enq_waiting() < 2 && others < busy)
       h.send(uint32_t(h.pick(0, nq - 2)), 64);
   };
   auto run_fed = [&](const std::function<bool()> &done, uint64_t limit, const char *what) {
@@ -629,9 +613,9 @@ JF_TEST(sr6_sp_disable_reclaim) {
   expect(h, queued_before * 2 >= depth, "the victim queue drained before its disable, so the test lost its point");
   expect(h, on->response_cycle - issued <= 24, "re-enable during the walk did not complete at once");
   AxiHandle ctrl = h.axi_read(REG_QCTRL);
-  bool held      = h.model().queue(victim).held_enable;
   run_fed([&] { return ctrl->done; }, 200, "QCTRL read");
-  if (held) expect(h, (ctrl->rdata & 2) != 0, "QCTRL.PENDING not set while the enable is held");
+  if (!SMALL_BUILD)
+    expect(h, (ctrl->rdata & 2) != 0, "QCTRL.PENDING not set while the enable is held");
   run_fed([&] { return h.model().queue(victim).enabled; }, depth + 400, "held enable");
   AxiHandle free_read = h.axi_read(REG_FREE_COUNT);
   run_fed([&] { return free_read->done; }, 200, "FREE_COUNT read");
@@ -888,6 +872,27 @@ JF_TEST(reg_counters) {
   expect(h, h.read(REG_QDROPS) == 5, "QDROPS of a queue with three rejects and two flushed");
   h.write(REG_QSEL, 0);
   expect(h, h.read(REG_QPOPS) == 10, "QPOPS after ten descriptors");
+}
+
+// Pops decided while the dequeue stream is held are not yet sent
+JF_TEST(reg_pop_counters) {
+  h.reset(4, false);
+  h.model().strict_pop_counters = true;
+  h.knobs.deq_ready = 0.0;
+  for (int i = 0; i < 20; i++) h.send(uint32_t(i % 2), 64);
+  h.run_until([&] { return h.enq_waiting() == 0; }, 400, "beats");
+  h.run(40);
+  h.read(REG_CNT_POPS);
+  h.write(REG_QSEL, 0);
+  h.read(REG_QPOPS);
+  h.knobs.deq_ready = 0.5;
+  for (int i = 0; i < 30; i++) {
+    h.read(REG_CNT_POPS);
+    h.read(REG_QPOPS);
+  }
+  h.knobs.deq_ready = 1.0;
+  h.settle();
+  expect(h, h.read(REG_CNT_POPS) == 20, "CNT_POPS after twenty descriptors were sent");
 }
 
 JF_TEST(reg_concurrent) {

@@ -20,7 +20,7 @@ top_cdef_small  := -CFLAGS -D$(SMALL_DEFINE)
 $(BUILD)/top/%/Vjf_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
 	@echo "build $@"
-	@$(VERILATOR) $(TOP_VFLAGS) -Mdir $(@D) $(top_cdef_$*) $(top_files_$*) -y rtl $(TOP_SVA) \
+	@$(VERILATOR) $(TOP_VFLAGS) -Mdir $(@D) $(top_cdef_$*) $(top_files_$*) $(TOP_SVA) \
 	  $(abspath $(TOP_CPP)) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # ============================================================================
@@ -45,14 +45,15 @@ TOP_SMALL_TESTS := corner_enq_last_pop corner_push_replace corner_key_wrap corne
                    dr07_push_then_pop dr08_walker_progress dr12_wfq_idle_return \
                    dr13_free_accounting dr14_reg_under_traffic sr1_host_order sr3_sp_idle_return \
                    sr4_srpt_remaining sr6_sp_disable_reclaim reg_reset_values reg_read_write \
-                   reg_slverr reg_w1c_enable_refused reg_drain_policy reg_counters reg_concurrent \
+                   reg_slverr reg_w1c_enable_refused reg_drain_policy reg_counters reg_pop_counters \
+                   reg_concurrent \
                    reset_first_cycle reset_mid_traffic latency_idle
 TOP_SMALL_RANDOM := rand_host rand_sp rand_wfq rand_edf rand_srpt rand_mix
 TOP_FULL_TESTS  := corner_all_queues corner_push_replace_full dr08_walker_progress \
                    dr11_srpt_saturation sr2_wfq_alternate sr5_sp_subtree_rate \
                    sr6_sp_disable_reclaim rate_q4 rate_q64 rate_new_queue rate_lone \
                    rate_same_path latency_idle fidelity_sp fidelity_edf reset_first_cycle \
-                   reg_reset_values
+                   reg_reset_values reg_slverr
 
 $(foreach t,$(TOP_SMALL_TESTS),$(eval $(call top_test,$(t),small,1,300)))
 $(foreach t,$(TOP_SMALL_RANDOM),$(foreach s,1 2 3,$(eval $(call top_test,$(t),small,$(s),300))))
