@@ -105,12 +105,6 @@ module jf_rank (
   // Key windows
   // ==========================================================================
 
-  wire [JF_WKEY_W-1:0] base_w;
-  wire [JF_WKEY_W-1:0] high_w;
-  wire [8*JF_WROUND_W-1:0] sp_rb;
-  wire [8*JF_WROUND_W-1:0] sp_rh;
-  wire [7:0] sp_empty;
-
   jf_rank_window u_window (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -124,18 +118,12 @@ module jf_rank (
       .tree_first_young (tree_first_young),
       .tree_empty       (tree_empty),
       .enter_wkey       (aft_enter_wkey),
-      .base_w           (base_w),
-      .high_w           (high_w),
-      .sp_rb            (sp_rb),
-      .sp_rh            (sp_rh),
-      .sp_empty         (sp_empty)
+      .base_w           (rank_base_w),
+      .high_w           (rank_high_w),
+      .sp_rb            (rank_sp_rb),
+      .sp_rh            (rank_sp_rh),
+      .sp_empty         (rank_sp_empty)
   );
-
-  assign rank_base_w = base_w;
-  assign rank_high_w = high_w;
-  assign rank_sp_rb = sp_rb;
-  assign rank_sp_rh = sp_rh;
-  assign rank_sp_empty = sp_empty;
 
   // ==========================================================================
   // Policy state and initialization sweep
@@ -277,15 +265,15 @@ module jf_rank (
   end
 
   // Host rank unwrapped against the base
-  wire [   JF_KEY_W-1:0] host_delta = e3_hrank - base_w[JF_KEY_W-1:0];
-  wire                   host_carry = e3_hrank < base_w[JF_KEY_W-1:0];
-  wire [    UPPER_W-1:0] base_upper = base_w[JF_WKEY_W-1:JF_KEY_W];
+  wire [   JF_KEY_W-1:0] host_delta = e3_hrank - rank_base_w[JF_KEY_W-1:0];
+  wire                   host_carry = e3_hrank < rank_base_w[JF_KEY_W-1:0];
+  wire [    UPPER_W-1:0] base_upper = rank_base_w[JF_WKEY_W-1:JF_KEY_W];
   wire [    UPPER_W-1:0] host_upper = (host_delta[JF_KEY_W-1] == host_carry) ? base_upper :
                                       host_carry ? base_upper + 1'b1 : base_upper - 1'b1;
   wire [  JF_WKEY_W-1:0] host_rank = {host_upper, e3_hrank};
 
-  wire [JF_WROUND_W-1:0] class_base = sp_rb[e3_class*JF_WROUND_W+:JF_WROUND_W];
-  wire [  JF_WKEY_W-1:0] wfq_start = base_w + {{(JF_WKEY_W - PRODUCT_W) {1'b0}}, e3_offset};
+  wire [JF_WROUND_W-1:0] class_base = rank_sp_rb[e3_class*JF_WROUND_W+:JF_WROUND_W];
+  wire [  JF_WKEY_W-1:0] wfq_start = rank_base_w + {{(JF_WKEY_W - PRODUCT_W) {1'b0}}, e3_offset};
   wire [JF_WROUND_W-1:0] sp_round = class_base + 1'b1;
 
   reg  [  JF_WKEY_W-1:0] head_rank;
@@ -340,13 +328,13 @@ module jf_rank (
   // of the same queue committing as a head arrival or behind others. The
   // E4 outcome is known late in the cycle, so all three are computed.
   wire [JF_WKEY_W-1:0] back_own = backlog_rank(
-      regs_policy, e3_state, base_w, wfq_start, e3_offset, e3_class, class_base, head_rank
+      regs_policy, e3_state, rank_base_w, wfq_start, e3_offset, e3_class, class_base, head_rank
   );
   wire [JF_WKEY_W-1:0] back_after_head = backlog_rank(
-      regs_policy, e4_state_head, base_w, wfq_start, e3_offset, e3_class, class_base, head_rank
+      regs_policy, e4_state_head, rank_base_w, wfq_start, e3_offset, e3_class, class_base, head_rank
   );
   wire [JF_WKEY_W-1:0] back_after_back = backlog_rank(
-      regs_policy, e4_state_back, base_w, wfq_start, e3_offset, e3_class, class_base, head_rank
+      regs_policy, e4_state_back, rank_base_w, wfq_start, e3_offset, e3_class, class_base, head_rank
   );
 
   wire e3_follow = e3_same && e4_write;
