@@ -391,16 +391,21 @@ queue and to CNT_FLUSHED.
 
 The tree entry of the queue carries the old generation and stays until a pop
 finds it. That pop is stale: it sends nothing, debits nothing and increments
-CNT_STALE. A queue can have up to 3 stale entries in the tree.
+CNT_STALE. Stale entries leave the tree in key order, not in the order they
+were made, so the block tracks for every generation of a queue whether an
+entry of that generation is stale in the tree. A queue can have stale entries
+of up to 3 generations at once.
 
 A re-enable (QCTRL.ENABLE written from 0 to 1) is handled as follows.
 
 * While the walk of the queue is pending, the enable is held. The write
   completes at once, QCTRL.PENDING reads 1, and the enable takes effect when
   the walk ends. Writing ENABLE as 0 cancels a held enable.
-* When the queue already has 3 stale entries, or when the block holds 5,460
-  or more stale entries in all, the enable is refused. ERROR.ENABLE is set and
-  the queue stays disabled.
+* When the generation that the next disable of the queue would move to
+  (the current generation plus one, modulo 4) still has a stale entry in the
+  tree, or when the block holds 5,460 or more stale entries in all, the enable
+  is refused. ERROR.ENABLE is set and the queue stays disabled. A held enable
+  is tested in the same way when the walk ends.
 * Otherwise the queue is enabled at the commit of the write.
 
 10 Registers
@@ -467,7 +472,8 @@ loaded by the initialization sweep.
 Offset Name       Type Reset   Content
 ====== ========== ==== ======= =====================================================
 0x084  QCTRL      RW   0x001   bit 0 ENABLE, bit 1 PENDING (RO), bit 2 FLUSHING (RO),
-                                5:4 stale entries (RO), 10:8 SP class
+                                5:4 generations with a stale entry (RO),
+                                10:8 SP class
 0x088  QCOST      RW   1       15:0 WFQ cost (inverse weight)
 0x08C  QBUDGET    RW   0       15:0 EDF budget in 64 ns ticks
 0x090  QCAP       RW   0xFFFF  15:0 occupancy cap in descriptors

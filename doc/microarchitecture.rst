@@ -45,18 +45,20 @@ Table             Owner  Fields                                                 
 config            qm     enable 1, enable request 1, class 3, cost 16, budget    qm (E0 to E1)
                          16, cap 16
 enqueue state     qm     tail 15, enqueue count 16, enqueue units 24,            qm (E0 to E1)
-                         generation 2, stale made 2, flushing 1
+                         generation 2, stale made 4, flushing 1
 enqueue replica   qm     enqueue count 16, enqueue units 24, generation 2        aft look-ahead
 policy state      rank   last finish 32, last round 29                           rank (E0 to E1)
-dequeue state     aft    dequeue count 16, dequeue units 24, stale dropped 2     aft look-ahead
+dequeue state     aft    dequeue count 16, dequeue units 24, stale dropped 4     aft look-ahead
 dequeue replica   aft    same fields as dequeue state                            qm (E0 to E1)
 head table        aft    head index 15                                           reclaim
 drop, pop counts  regs   32 each, with a read copy each                          regs
 ================= ====== ======================================================= ==============
 
 Occupancy is enqueue count minus dequeue count, modulo 2^16. Backlog is
-enqueue units minus dequeue units, modulo 2^24. The stale count of a queue is
-stale made minus stale dropped, modulo 4.
+enqueue units minus dequeue units, modulo 2^24. Stale made and stale dropped
+hold one bit per generation, toggled when a disable leaves an entry of that
+generation stale and when a stale pop drops it, so generation *g* has a stale
+entry in the tree while the two bits *g* differ.
 
 Every unit that owns a table needing a reset value sweeps it after reset, one
 queue per cycle, and raises its ``*_init_done``. ``jf_regs`` combines them into
@@ -176,12 +178,12 @@ qm_e4_disable      qm     1    a disable commits in this cycle (from E4 register
 qm_e4_disable_queue qm    14
 qm_rep_valid       qm     1    dequeue replica read enable (E0)
 qm_rep_queue       qm     14
-aft_rep_data       aft    42   dequeue replica in E1: {dropped, units, count}
+aft_rep_data       aft    44   dequeue replica in E1: {dropped, units, count}
 aft_dec_valid      aft    1    a pop is decided in this cycle
 aft_dec_queue      aft    14
 aft_dec_stale      aft    1
 aft_dec_last       aft    1    the live pop took the last descriptor
-aft_dec_deq        aft    42   new dequeue state {dropped, units, count}
+aft_dec_deq        aft    44   new dequeue state {dropped, units, count}
 aft_free_valid     aft    1    a live pop's index is freed
 aft_free_index     aft    15
 ================== ====== ==== =====================================================

@@ -312,9 +312,13 @@ module jf_qm_commit (
   wire dq_stale_pop = dq_valid && dq_stale;
   reg [JF_COUNT_W-1:0] stale_total;
 
-  wire [JF_STALE_W-1:0] e4_stale = e4_made - e4_dropped;
+  // Stale entries leave the tree in key order, so each generation keeps its
+  // own bit. An enable is refused while the generation that the next disable
+  // moves to still has a stale entry, because that entry would read as live.
+  wire [JF_STALE_W-1:0] e4_stale = e4_made ^ e4_dropped;
+  wire [JF_GEN_W-1:0] e4_gen_next = e4_gen + 1'b1;
   wire e4_stale_full = dq_stale_pop ? (stale_total > STALE_LIMIT) : (stale_total >= STALE_LIMIT);
-  wire e4_can_enable = (e4_stale != {JF_STALE_W{1'b1}}) && !e4_stale_full;
+  wire e4_can_enable = !e4_stale[e4_gen_next] && !e4_stale_full;
 
   // Register operation
   wire e4_ctrl_wr = e4_qop && e4_write && (e4_field == JF_QF_CTRL);
@@ -388,7 +392,7 @@ module jf_qm_commit (
       e4_backlog + {{(JF_BACKLOG_W - JF_UNITS_W) {1'b0}}, e4_units} :
       e4_flush ? e4_deq_units : e4_backlog;
   wire [JF_GEN_W-1:0] gen_new = e4_flush ? e4_gen + 1'b1 : e4_gen;
-  wire [JF_STALE_W-1:0] made_new = e4_flush ? e4_made + 1'b1 : e4_made;
+  wire [JF_STALE_W-1:0] made_new = e4_flush ? e4_made ^ (1 << e4_gen) : e4_made;
   wire flushing_new = e4_flush || (e4_flushing && !e4_rcl);
 
   assign st_new     = {flushing_new, made_new, gen_new, backlog_new, count_new, tail_new};
@@ -436,11 +440,13 @@ module jf_qm_commit (
   assign qm_status_code = e4_status;
 
   // Register operation result
-  wire [JF_STALE_W-1:0] stale_new = made_new - e4_dropped;
+  wire [JF_STALE_W-1:0] stale_mask_new = made_new ^ e4_dropped;
+  wire [JF_QCTRL_STALE_W-1:0] stale_new = stale_mask_new[0] + stale_mask_new[1] +
+      stale_mask_new[2] + stale_mask_new[3];
   wire [31:0] ctrl_view = {
     {(32 - JF_QCTRL_CLASS_LSB - JF_CLASS_W) {1'b0}},
     class_new,
-    {(JF_QCTRL_CLASS_LSB - JF_QCTRL_STALE_LSB - JF_STALE_W) {1'b0}},
+    {(JF_QCTRL_CLASS_LSB - JF_QCTRL_STALE_LSB - JF_QCTRL_STALE_W) {1'b0}},
     stale_new,
     {(JF_QCTRL_STALE_LSB - JF_QCTRL_FLUSHING - 1) {1'b0}},
     flushing_new,

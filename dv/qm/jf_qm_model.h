@@ -50,8 +50,8 @@ struct Queue {
   uint16_t enq_count = 0, deq_count = 0;
   uint32_t enq_units = 0, deq_units = 0;
   int gen     = 0;
-  int dropped = 0;  // stale entries dropped, modulo 4
-  int stale   = 0;  // stale entries of the queue in the tree
+  int dropped  = 0;            // a bit per generation, toggled by each stale drop
+  int stale[4] = {0, 0, 0, 0};  // stale entries of each generation in the tree
 };
 
 inline uint16_t units_of(uint16_t length) { return static_cast<uint16_t>((length + 63) >> 6); }
@@ -94,6 +94,7 @@ struct OpResult {
 
 struct PopResult {
   bool stale = false;
+  int gen    = 0;
   bool last  = false;
   Desc head;
   Desc next;
@@ -137,7 +138,7 @@ class Model {
 
   uint64_t deq_word(int index) const {
     const Queue &x = q_[index];
-    return (static_cast<uint64_t>(x.dropped & 3) << 40) | (static_cast<uint64_t>(x.deq_units & 0xFFFFFF) << 16) |
+    return (static_cast<uint64_t>(x.dropped & 15) << 40) | (static_cast<uint64_t>(x.deq_units & 0xFFFFFF) << 16) |
            x.deq_count;
   }
 
@@ -192,7 +193,7 @@ class Model {
             after.request = false;
             if (r.flush) {
               after.gen       = (x.gen + 1) & 3;
-              after.stale     = x.stale + 1;
+              after.stale[x.gen]++;
               after.flushing  = true;
               after.enq_count = x.deq_count;
               after.enq_units = x.deq_units;
@@ -240,8 +241,8 @@ class Model {
           if (r.flush) {
             flushed.swap(x.fifo);
             queued_ -= static_cast<int>(flushed.size());
+            x.stale[x.gen]++;
             x.gen       = (x.gen + 1) & 3;
-            x.stale     = x.stale + 1;
             x.flushing  = true;
             x.enq_count = x.deq_count;
             x.enq_units = x.deq_units;
@@ -297,9 +298,10 @@ class Model {
     PopResult r;
     const Queue &x = q_[queue];
     r.stale        = (gen != x.gen) || disable_now;
+    r.gen          = gen;
     Queue after    = x;
     if (r.stale) {
-      after.dropped = (x.dropped + 1) & 3;
+      after.dropped = x.dropped ^ (1 << gen);
     } else if (!x.fifo.empty()) {
       r.head = x.fifo.front();
       r.last = x.fifo.size() == 1;
@@ -307,7 +309,7 @@ class Model {
       after.deq_count = static_cast<uint16_t>(x.deq_count + 1);
       after.deq_units = (x.deq_units + r.head.units) & 0xFFFFFF;
     }
-    r.deq = (static_cast<uint64_t>(after.dropped & 3) << 40) |
+    r.deq = (static_cast<uint64_t>(after.dropped & 15) << 40) |
             (static_cast<uint64_t>(after.deq_units & 0xFFFFFF) << 16) | after.deq_count;
     return r;
   }
@@ -315,9 +317,9 @@ class Model {
   uint64_t apply_pop(int queue, const PopResult &r) {
     Queue &x = q_[queue];
     if (r.stale) {
-      x.stale--;
+      x.stale[r.gen]--;
       stale_total_--;
-      x.dropped = (x.dropped + 1) & 3;
+      x.dropped = x.dropped ^ (1 << r.gen);
     } else {
       x.fifo.pop_front();
       x.deq_count = static_cast<uint16_t>(x.deq_count + 1);
@@ -330,14 +332,21 @@ class Model {
   bool live_ok(int queue) const { return !q_[queue].fifo.empty(); }
 
  private:
-  bool can_enable(const Queue &x) const { return x.stale < 3 && stale_total_ < stale_limit_; }
+  // The generation that the next disable moves to must hold no stale entry
+  bool can_enable(const Queue &x) const { return x.stale[(x.gen + 1) & 3] == 0 && stale_total_ < stale_limit_; }
+
+  static int stale_generations(const Queue &x) {
+    int n = 0;
+    for (int g = 0; g < 4; ++g) n += x.stale[g] > 0 ? 1 : 0;
+    return n;
+  }
 
   // Register value after the operation; QDEPTH counts the pops before the commit
   static uint32_t view(const Queue &a, int field, const Queue &before) {
     switch (field) {
       case kCtrl:
       case kRecheck:
-        return (static_cast<uint32_t>(a.klass) << 8) | (static_cast<uint32_t>(a.stale & 3) << 4) |
+        return (static_cast<uint32_t>(a.klass) << 8) | (static_cast<uint32_t>(stale_generations(a) & 3) << 4) |
                (a.flushing ? 4u : 0u) | (a.request ? 2u : 0u) | (a.enable ? 1u : 0u);
       case kCost: return a.cost;
       case kBudget: return a.budget;

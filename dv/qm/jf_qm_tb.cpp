@@ -153,7 +153,6 @@ class Bench {
 
   int run();
   void set_trace(int queue) { trace_ = queue; }
-  void set_stale_any_order(bool any) { stale_any_order_ = any; }
 #if VM_TRACE
   void set_vcd(uint64_t from, uint64_t to) {
     Verilated::traceEverOn(true);
@@ -177,8 +176,6 @@ class Bench {
 
   // Pieces
   void choose_candidate();
-  bool stale_in_order(const TreeEntry &e) const;
-  bool stale_in_order_after_disable(const TreeEntry &e) const;
   void issue_pop();
   void evaluate_commit();
   void apply_commit();
@@ -251,7 +248,6 @@ class Bench {
   // Tracker stand-in
   std::vector<TreeEntry> tree_;
   std::vector<std::array<int, 4>> gen_count_;  // entries per queue and generation, tree and push FIFO
-  bool stale_any_order_ = false;
   std::deque<std::pair<TreeEntry, uint64_t>> push_fifo_;
   bool cand_valid_ = false;
   TreeEntry cand_;
@@ -516,11 +512,8 @@ void Bench::decide() {
   dec_valid_ = false;
   pop_live_  = false;
   if (cand_valid_) {
-    // A disable committed since the candidate was chosen may have made it an
-    // out-of-order stale entry
-    bool in_order = stale_in_order(cand_) && !(disable_now_ && disable_queue_ == cand_.queue &&
-                                               !stale_in_order_after_disable(cand_));
-    if (in_order && rng_.chance(k_.pop)) {
+    // Stale entries are taken in any order, as the tree takes them by key
+    if (rng_.chance(k_.pop)) {
       issue_pop();
     } else {
       tree_.push_back(cand_);
@@ -545,32 +538,6 @@ void Bench::decide() {
   d.eval();
 }
 
-// The specification's limit of three stale entries a queue keeps the
-// generations of the stale entries apart only while a queue's stale entries
-// leave the tree in the order they were made. Unless told otherwise, the
-// stand-in tracker takes them in that order.
-bool Bench::stale_in_order(const TreeEntry &e) const {
-  if (stale_any_order_) return true;
-  int cur = model_.queue(e.queue).gen;
-  int age = (cur - e.gen) & 3;
-  if (age == 0) return true;
-  for (int g = 0; g < 4; g++) {
-    if (((cur - g) & 3) > age && gen_count_[e.queue][g] > 0) return false;
-  }
-  return true;
-}
-
-// Same test for a live entry that a disable committing now turns stale
-bool Bench::stale_in_order_after_disable(const TreeEntry &e) const {
-  if (stale_any_order_) return true;
-  int cur = (model_.queue(e.queue).gen + 1) & 3;
-  int age = (cur - e.gen) & 3;
-  for (int g = 0; g < 4; g++) {
-    if (((cur - g) & 3) > age && gen_count_[e.queue][g] > 0) return false;
-  }
-  return true;
-}
-
 void Bench::choose_candidate() {
   Vjf_qm &d = *dut_;
   if (tree_.empty() || !regs_init_) return;
@@ -582,7 +549,7 @@ void Bench::choose_candidate() {
       if (s.take + kCommitDelay != now_ + 1) continue;
       int q = s.kind == Slot::kBeat ? static_cast<int>(s.beat.queue) : s.kind == Slot::kOp ? s.op.queue : -1;
       for (size_t i = 0; i < tree_.size() && q >= 0; i++) {
-        if (tree_[i].queue == q && tree_[i].inserted + 2 <= now_ + 1 && stale_in_order(tree_[i])) {
+        if (tree_[i].queue == q && tree_[i].inserted + 2 <= now_ + 1) {
           pick = static_cast<int>(i);
           break;
         }
@@ -592,7 +559,7 @@ void Bench::choose_candidate() {
   if (pick < 0) {
     for (int tries = 0; tries < 4 && pick < 0; tries++) {
       size_t i = rng_.below(tree_.size());
-      if (tree_[i].inserted + 2 <= now_ + 1 && stale_in_order(tree_[i])) pick = static_cast<int>(i);
+      if (tree_[i].inserted + 2 <= now_ + 1) pick = static_cast<int>(i);
     }
   }
   if (pick < 0) return;
@@ -1373,7 +1340,6 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t first = 1, last = 1, cycles = 200000;
   int resets = 2, phase = 4000, trace = -1;
-  bool any_order = false;
   for (int i = 1; i < argc; i++) {
     if (!strncmp(argv[i], "+seed=", 6)) first = last = strtoull(argv[i] + 6, nullptr, 0);
     if (!strncmp(argv[i], "+seeds=", 7)) {
@@ -1385,13 +1351,11 @@ int main(int argc, char **argv) {
     if (!strncmp(argv[i], "+resets=", 8)) resets = atoi(argv[i] + 8);
     if (!strncmp(argv[i], "+phase=", 7)) phase = atoi(argv[i] + 7);
     if (!strncmp(argv[i], "+trace=", 7)) trace = atoi(argv[i] + 7);
-    if (!strcmp(argv[i], "+stale_any_order")) any_order = true;
   }
   int failed = 0;
   for (uint64_t seed = first; seed <= last; seed++) {
     Bench bench(seed, cycles, resets, phase);
     bench.set_trace(trace);
-    bench.set_stale_any_order(any_order);
 #if VM_TRACE
     for (int i = 1; i < argc; i++) {
       if (!strncmp(argv[i], "+vcd=", 5)) {

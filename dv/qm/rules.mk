@@ -16,12 +16,11 @@ qm_full_CMD   := $(BUILD)/qm/full/Vjf_qm +seeds=1:4 +cycles=1000000
 qm_small_DEPS := $(BUILD)/qm/small/Vjf_qm
 qm_small_CMD  := $(BUILD)/qm/small/Vjf_qm +seeds=1:20 +cycles=300000
 
-# The stand-in tracker takes stale entries in any order, as the tree does by
-# key. The specification's limit of three stale entries a queue assumes they
-# leave in the order they were made, so this run finds a stale entry whose
-# generation has come round again.
+# Stale entries leave in any order, as the tree takes them by key. These seeds
+# once found a stale entry whose generation had come round again while the
+# enable test counted stale entries instead of tracking each generation.
 qm_stale_order_DEPS := $(BUILD)/qm/small/Vjf_qm
-qm_stale_order_CMD  := $(BUILD)/qm/small/Vjf_qm +seeds=1:4 +cycles=300000 +stale_any_order
+qm_stale_order_CMD  := $(BUILD)/qm/small/Vjf_qm +seeds=101:104 +cycles=300000
 
 $(BUILD)/qm/full/Vjf_qm: $(QM_DEPS)
 	@mkdir -p $(@D)

@@ -17,7 +17,7 @@ localparam integer JF_GEN_W      = 2;
 localparam integer JF_UNITS_W    = 9;    // 64-byte units of one descriptor
 localparam integer JF_COUNT_W    = 16;   // enqueue and dequeue counts, modular
 localparam integer JF_BACKLOG_W  = 24;   // enqueue and dequeue unit sums, modular
-localparam integer JF_STALE_W    = 2;    // stale-made and stale-dropped counts, modular
+localparam integer JF_STALE_W    = 4;    // stale-made and stale-dropped, a bit per generation
 localparam integer JF_CLASS_W    = 3;
 localparam integer JF_ROUND_W    = 13;   // SP round in the tree key
 localparam integer JF_WROUND_W   = 29;   // SP round in the wide rank
@@ -159,6 +159,7 @@ localparam integer JF_QCTRL_ENABLE     = 0;
 localparam integer JF_QCTRL_PENDING    = 1;
 localparam integer JF_QCTRL_FLUSHING   = 2;
 localparam integer JF_QCTRL_STALE_LSB  = 4;
+localparam integer JF_QCTRL_STALE_W    = 2;
 localparam integer JF_QCTRL_CLASS_LSB  = 8;
 
 // ----------------------------------------------------------------------------
