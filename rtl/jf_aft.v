@@ -366,7 +366,8 @@ module jf_aft (
   wire [JF_COUNT_W-1:0] count_new = stale ? deq_count : deq_count + ONE_COUNT;
   wire [JF_BACKLOG_W-1:0] units_new =
       stale ? deq_units : deq_units + {{(JF_BACKLOG_W - JF_UNITS_W) {1'b0}}, head_units};
-  wire [JF_STALE_W-1:0] dropped_new = stale ? deq_dropped + 1'b1 : deq_dropped;
+  // One bit per generation, toggled by each stale drop of that generation
+  wire [JF_STALE_W-1:0] dropped_new = stale ? deq_dropped ^ (1 << cand_gen) : deq_dropped;
 
   assign deq_new = {dropped_new, units_new, count_new};
 
