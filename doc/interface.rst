@@ -285,7 +285,8 @@ follows.
 
 * If ``empty(t)``, *w* is not clamped.
 * Otherwise, with ``lo = high - 32767`` and ``hi = base + 32767``, a *w*
-  below ``lo`` becomes ``lo`` and a *w* above ``hi`` becomes ``hi``.
+  below ``lo`` becomes ``lo``, and otherwise a *w* above ``hi`` becomes
+  ``hi``.
 
 At the end of every cycle *t*, with *w'* the clamped rank of an entry entering
 in *t*:
@@ -300,7 +301,8 @@ in *t*:
 ``base`` is therefore never above the smallest live key and trails it by at
 most one operation. A key below the window is raised only as far as needed to
 keep the span, and a key above it is lowered to the ceiling. Both registers
-reset to zero. WINDOW_BASE reads ``root`` (section 10).
+reset to zero and follow these rules only outside SP. Under SP they hold.
+WINDOW_BASE reads ``root`` (section 10).
 
 7.2 SP class windows
 --------------------
@@ -315,13 +317,16 @@ highest. At the end of the cycle:
   when ``n[k]`` was zero, and otherwise lowers ``rb[k]`` to *r'* and raises
   ``rh[k]`` to *r'* where that moves them;
 * a POP or REPLACE that takes an entry of class *j* with round *p* sets
-  ``rb[j]`` to the unwrapped *p*, except that it sets it to the round *y* of
-  a young entry of class *j* that the pop skipped when *y* is below *p*;
-* when both apply to one class in one cycle (a REPLACE), ``rb`` takes the
-  lower of the two;
+  ``rb[j]`` to the unwrapped *p*, ``rb[j] + sext29(p - rb[j][12:0])`` with
+  the difference taken as a signed 13-bit value, except that it sets it to
+  the unwrapped round *y* of a young entry of class *j* that the pop skipped
+  when *y* is below *p*;
+* when both apply to one class in one cycle (a REPLACE of the same class),
+  ``rb`` becomes the lower of *r'* and the value that the pop sets;
 * ``n[k]`` counts the entries of class *k* in the tree.
 
-All SP window state resets to zero.
+All SP window state resets to zero and follows these rules only under SP.
+Outside SP it holds.
 
 7.3 Clamp counter
 -----------------

@@ -217,8 +217,11 @@ qm_rcl_qop_ready   qm     1    qm takes the recheck into a slot
 ================== ====== ==== =====================================================
 
 The walker starts a record only when ``aft_push_rd_count`` has passed the
-value of ``aft_push_wr_count`` registered with the record, so any head
-arrival of the queue has been issued and the head table is current. The recheck
+value of ``aft_push_wr_count`` two cycles after the flush, so any head arrival
+of the queue has been issued and the head table is current. Because a record
+can wait behind others for more than 256 pushes, the walker does not store
+the 8-bit stamp. It counts, for each push FIFO slot, the records still waiting
+on the write into that slot, and releases them when the slot is read. The recheck
 clears the flushing flag at its commit, applies a held enable, and reports the
 snapshot to the drop counters, so those counters have one update source.
 
