@@ -461,6 +461,11 @@ void Model::process_qop() {
   QueueState &s = queues_[q];
   touched_.push_back(q);
   int expected_status = QOP_OK;
+  if (trace)
+    printf("MODEL %llu qop q%u field %d write %d wdata %08x status %d | en %d fifo %zu gen %u "
+           "stale %u/%u flushing %d\n",
+           (unsigned long long)cycle_, q, qop_field_, qop_write_, qop_wdata_, qop_status_, s.enabled,
+           s.fifo.size(), s.gen, s.stale_made, s.stale_dropped, s.flushing);
 
   if (qop_field_ == QF_RECHECK) {
     auto walk = std::find_if(walks_.begin(), walks_.end(),

@@ -719,10 +719,12 @@ int Harness::finish() {
 
 int main(int argc, char **argv) {
   std::string test;
-  uint64_t seed = 1;
+  uint64_t seed   = 1;
+  uint64_t cycles = 0;
   for (int i = 1; i < argc; i++) {
     if (!strncmp(argv[i], "+test=", 6)) test = argv[i] + 6;
     if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
+    if (!strncmp(argv[i], "+cycles=", 8)) cycles = strtoull(argv[i] + 8, nullptr, 0);
   }
   auto &table = jf::test_table();
   if (test == "list") {
@@ -735,6 +737,7 @@ int main(int argc, char **argv) {
     return 1;
   }
   jf::Harness harness(argc, argv, test, seed);
+  harness.cycles_arg = cycles;
   printf("INFO test %s seed %llu build %s\n", test.c_str(), (unsigned long long)seed,
          jf::SMALL_BUILD ? "small" : "full");
   found->second(harness);

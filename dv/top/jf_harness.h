@@ -169,6 +169,7 @@ public:
   }
   Vjf_pifo_top *dut() { return top_; }
   bool enq_fired_now = false;
+  uint64_t cycles_arg = 0;
 
 private:
   struct Sample {

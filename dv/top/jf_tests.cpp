@@ -802,6 +802,36 @@ JF_TEST(reg_w1c_enable_refused) {
   h.settle();
 }
 
+// A held enable is cancelled by writing ENABLE as 0 before the walk ends
+JF_TEST(reg_enable_cancel) {
+  h.reset();
+  uint32_t nq    = queues_in_build();
+  uint32_t q     = nq - 1;
+  uint32_t depth = SMALL_BUILD ? 24 : 3000;
+  h.knobs.deq_ready = 0.0;
+  for (uint32_t i = 0; i < depth; i++) h.send(q, 64);
+  h.run_until([&] { return h.enq_waiting() == 0; }, depth * 4 + 200, "backlog");
+  h.run(20);
+  h.write(REG_QSEL, q);
+  h.parallel_axi = false;
+  AxiHandle off    = h.axi_write(REG_QCTRL, 0);
+  AxiHandle on     = h.axi_write(REG_QCTRL, 1);
+  AxiHandle cancel = h.axi_write(REG_QCTRL, 0);
+  AxiHandle ctrl   = h.axi_read(REG_QCTRL);
+  h.run_until([&] { return off->done && on->done && cancel->done && ctrl->done; }, 400,
+              "register accesses");
+  h.knobs.deq_ready = 1.0;
+  h.settle();
+  expect(h, (h.read(REG_QCTRL) & 7) == 0, "a cancelled enable took effect at the end of the walk");
+  if (!SMALL_BUILD) {
+    expect(h, (ctrl->rdata & 6) == 4, "QCTRL after a cancelled enable during the walk");
+    h.require_cover("enable_cancelled");
+  }
+  enable_queue(h, q);
+  for (int i = 0; i < 8; i++) h.send(q, 64);
+  h.settle();
+}
+
 JF_TEST(reg_drain_policy) {
   h.reset();
   for (int i = 0; i < 40; i++) h.send(uint32_t(i % 4), 1500, uint32_t(i));
@@ -958,7 +988,7 @@ JF_TEST(reset_mid_traffic) {
 
 struct RandomPlan {
   int      policy      = POL_HOST;
-  uint64_t cycles      = 20000;
+  uint64_t cycles      = 150000;
   bool     resets      = true;
   bool     policy_mix  = false;
   uint32_t queues      = 0;
@@ -977,6 +1007,7 @@ static void configure_policy(Harness &h, const RandomPlan &plan, int policy) {
 
 static void random_run(Harness &h, RandomPlan plan) {
   if (plan.queues == 0) plan.queues = queues_in_build();
+  if (h.cycles_arg) plan.cycles = h.cycles_arg;
   if (plan.policy == POL_EDF) h.time_base = (uint64_t(0xFF00) << 6) + (uint64_t(h.pick(0, 3)) << 38);
   h.reset();
   int policy = plan.policy;
@@ -1060,13 +1091,13 @@ JF_TEST(rand_srpt) { random_run(h, RandomPlan{POL_SRPT}); }
 JF_TEST(rand_mix) {
   RandomPlan plan;
   plan.policy_mix = true;
-  plan.cycles     = 40000;
+  plan.cycles     = 300000;
   random_run(h, plan);
 }
 JF_TEST(rand_full) {
   RandomPlan plan;
   plan.policy     = int(h.seed % 5);
-  plan.cycles     = 30000;
+  plan.cycles     = 200000;
   plan.queues     = 64;
   random_run(h, plan);
 }

@@ -45,7 +45,8 @@ TOP_SMALL_TESTS := corner_enq_last_pop corner_push_replace corner_key_wrap corne
                    dr07_push_then_pop dr08_walker_progress dr12_wfq_idle_return \
                    dr13_free_accounting dr14_reg_under_traffic sr1_host_order sr3_sp_idle_return \
                    sr4_srpt_remaining sr6_sp_disable_reclaim reg_reset_values reg_read_write \
-                   reg_slverr reg_w1c_enable_refused reg_drain_policy reg_counters reg_pop_counters \
+                   reg_slverr reg_w1c_enable_refused reg_enable_cancel reg_drain_policy reg_counters \
+                   reg_pop_counters \
                    reg_concurrent \
                    reset_first_cycle reset_mid_traffic latency_idle
 TOP_SMALL_RANDOM := rand_host rand_sp rand_wfq rand_edf rand_srpt rand_mix
@@ -53,7 +54,7 @@ TOP_FULL_TESTS  := corner_all_queues corner_push_replace_full dr08_walker_progre
                    dr11_srpt_saturation sr2_wfq_alternate sr5_sp_subtree_rate \
                    sr6_sp_disable_reclaim rate_q4 rate_q64 rate_new_queue rate_lone \
                    rate_same_path latency_idle fidelity_sp fidelity_edf reset_first_cycle \
-                   reg_reset_values reg_slverr
+                   reg_reset_values reg_slverr reg_enable_cancel
 
 $(foreach t,$(TOP_SMALL_TESTS),$(eval $(call top_test,$(t),small,1,300)))
 $(foreach t,$(TOP_SMALL_RANDOM),$(foreach s,1 2 3,$(eval $(call top_test,$(t),small,$(s),300))))
@@ -75,3 +76,21 @@ top-figures: $(foreach t,$(TOP_TESTS),$(BUILD)/results/$(t).result)
 	@grep -h '^METRIC' $(TOP_LOGS) 2>/dev/null | grep -v '^METRIC latency_max ' | sort -u || true
 	@cat $(TOP_LOGS) 2>/dev/null | awk '/^METRIC latency_max / { split($$4, v, "="); \
 	  if (v[2] + 0 > worst) worst = v[2] + 0 } END { print "METRIC latency_max all_top_tests cycles=" worst + 0 }'
+
+# ============================================================================
+# Long random runs, outside continuous integration
+# ============================================================================
+
+TOP_LONG_SEEDS  ?= $(shell seq 4 23)
+TOP_LONG_CYCLES ?= 2000000
+
+.PHONY: top-long
+top-long: $(BUILD)/top/small/Vjf_top
+	@mkdir -p $(BUILD)/top/long
+	@failed=0; for t in $(TOP_SMALL_RANDOM); do for s in $(TOP_LONG_SEEDS); do \
+	  log=$(BUILD)/top/long/$$t.s$$s.log; \
+	  $(BUILD)/top/small/Vjf_top +test=$$t +seed=$$s +cycles=$(TOP_LONG_CYCLES) \
+	    +verilator+rand+reset+2 +verilator+seed+$$s > $$log 2>&1; \
+	  if [ $$? -eq 0 ] && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then echo "PASS $$t seed $$s"; \
+	  else echo "FAIL $$t seed $$s, log in $$log"; failed=$$((failed + 1)); fi; done; done; \
+	  [ $$failed -eq 0 ]
