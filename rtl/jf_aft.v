@@ -366,8 +366,10 @@ module jf_aft (
   wire [JF_COUNT_W-1:0] count_new = stale ? deq_count : deq_count + ONE_COUNT;
   wire [JF_BACKLOG_W-1:0] units_new =
       stale ? deq_units : deq_units + {{(JF_BACKLOG_W - JF_UNITS_W) {1'b0}}, head_units};
-  // One bit per generation, toggled by each stale drop of that generation
-  wire [JF_STALE_W-1:0] dropped_new = stale ? deq_dropped ^ (1 << cand_gen) : deq_dropped;
+
+  // Stale dropped keeps one bit per generation, toggled by each stale drop
+  wire [JF_STALE_W-1:0] drop_bit = {{(JF_STALE_W - 1) {1'b0}}, 1'b1} << cand_gen;
+  wire [JF_STALE_W-1:0] dropped_new = stale ? deq_dropped ^ drop_bit : deq_dropped;
 
   assign deq_new = {dropped_new, units_new, count_new};
 
