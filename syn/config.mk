@@ -1,0 +1,40 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for the small build
+# ============================================================================
+
+# REPO_DIR and RTL_F (the small file list) come from the top-level Makefile
+export PLATFORM        = asap7
+export DESIGN_NAME     = jf_pifo_top
+export DESIGN_NICKNAME = jf_pifo_small
+
+# File list: sources, include directories and defines, one -f level deep
+RTL_F_WORDS = $(shell cd $(REPO_DIR) && sed -e 's|//.*||' $(RTL_F) \
+  $$(sed -n 's|^ *-f *||p' $(RTL_F)))
+in_repo = $(foreach path,$(1),$(if $(filter /%,$(path)),$(path),$(REPO_DIR)/$(path)))
+export VERILOG_FILES        = $(call in_repo,$(filter-out -f +% %.f,$(RTL_F_WORDS)))
+export VERILOG_INCLUDE_DIRS = $(call in_repo,$(patsubst +incdir+%,%,$(filter +incdir+%,$(RTL_F_WORDS))))
+export VERILOG_DEFINES      = $(addprefix -D ,$(sort JF_CFG_SMALL JF_ASAP7_MACROS \
+  $(patsubst +define+%,%,$(filter +define+%,$(RTL_F_WORDS)))))
+export SDC_FILE             = $(REPO_DIR)/syn/jf_pifo.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# RAM macros, every kind the wrappers can pick
+MACRO_NAMES = $(basename $(notdir $(wildcard $(REPO_DIR)/rtl/lib/asap7/fake*.v)))
+export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners: setup at the slow corner, setup and hold at both
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
