@@ -627,6 +627,37 @@ JF_TEST(sr6_sp_disable_reclaim) {
   h.require_cover("enable_after_walk");
 }
 
+// A queue moved to another SP class carries its last round, which lands far
+// above the new class window and is clamped to its ceiling
+JF_TEST(sp_class_change) {
+  h.reset();
+  h.set_policy(POL_SP);
+  h.qwrite(1, REG_QCTRL, 1 | (1 << 8));
+  h.qwrite(2, REG_QCTRL, 1 | (1 << 8));
+  h.qwrite(3, REG_QCTRL, 1 | (2 << 8));
+  for (int i = 0; i < 12000; i++) {
+    h.send(1 + uint32_t(i % 2), 64);
+    while (h.enq_waiting() > 4) h.tick();
+  }
+  h.settle();
+  exhaust_credits(h, 0);
+  h.qwrite(4, REG_QCTRL, 1 | (2 << 8));
+  for (int i = 0; i < 4; i++) {
+    h.send(3, 64);
+    h.send(4, 64);
+  }
+  h.send(1, 64);
+  h.send(1, 64);
+  flush_sends(h);
+  h.qwrite(1, REG_QCTRL, 1 | (2 << 8));
+  for (int i = 0; i < 3; i++) h.send(1, 64);
+  flush_sends(h);
+  restore_credits(h);
+  h.settle();
+  h.read(REG_CNT_CLAMPS);
+  h.require_cover("sp_clamp_high");
+}
+
 // ============================================================================
 // Registers
 // ============================================================================
@@ -760,12 +791,14 @@ JF_TEST(reg_w1c_enable_refused) {
   expect(h, h.read(REG_ERROR) == 0, "ERROR.POLICY not cleared by writing one");
 
   exhaust_credits(h, 0);
+  // Twelve descriptors per round make the walk long enough for the enable
+  // to be held, so the last one is refused when the walk ends
   auto make_stale = [&](uint32_t q, int count) {
     for (int k = 0; k < count; k++) {
-      h.send(q, 64);
-      h.run(30);
+      for (int i = 0; i < 12; i++) h.send(q, 64);
+      h.run(60);
       disable_queue(h, q);
-      h.qwrite(q, REG_QCTRL, 1);
+      h.write(REG_QCTRL, 1);
       h.run_until([&] { return !h.model().queue(q).flushing; }, 400, "walk");
       h.run(10);
     }
@@ -795,6 +828,7 @@ JF_TEST(reg_w1c_enable_refused) {
            "enable at the block stale limit took effect");
   }
   h.require_cover("enable_refused");
+  h.require_cover("enable_refused_after_walk");
   restore_credits(h);
   h.settle();
   h.read(REG_CNT_STALE);
