@@ -268,6 +268,7 @@ uint32_t Harness::read(uint32_t addr, int *resp) {
 int Harness::write_quiet(uint32_t addr, uint32_t data) {
   bool was_paused = enq_paused_;
   enq_paused_     = true;
+  run_until([&] { return !enq_presenting_; }, 100000, "the presented beat");
   run(COMMIT_DELAY + 3);
   int resp = write(addr, data);
   run(3);
