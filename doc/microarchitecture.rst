@@ -318,3 +318,31 @@ popped and not yet freed            ``aft_dbg_inflight``
 awaiting the walker, walker free    ``rcl_dbg_held``
 list
 =================================== =================================
+
+7 Storage
+=========
+
+Every array above 4,096 bits sits behind ``jf_ram_1r1w``. The arrays of the
+shipped build are listed below. The ASAP7 netlist maps them onto
+fakeregfile macros (``JF_ASAP7_MACROS``), and ``make elab`` fails on any larger
+array outside the wrappers.
+
+=================================== ======= ============= =============
+Array                               Unit    Entries       Bits
+=================================== ======= ============= =============
+payload                             qm      32,768        30
+next words, pop copy                qm      32,768        56
+next words, walker copy             qm      32,768        15
+pop-filled free list                qm      32,768        15
+configuration                       qm      16,384        53
+enqueue state                       qm      16,384        62
+enqueue replica                     qm      16,384        42
+policy state                        rank    16,384        61
+dequeue state                       aft     16,384        44
+dequeue replica                     aft     16,384        44
+head table                          aft     16,384        15
+flush records                       rcl     16,384        30
+walker free list                    rcl     32,768        15
+drop and pop counters, with copies  regs    4 x 8,192     64
+tree levels 3 to 6, nodes and heads tree    64 to 4,096   per level
+=================================== ======= ============= =============

@@ -67,3 +67,456 @@ binary with timing and assertions, and X values replaced by random ones.
 test name, then the reason. Such a test still runs. Its result is printed as
 ``XFAIL <name>`` and does not fail the run. When it passes, the result is
 ``XPASS <name>``, which fails the run until the line is removed.
+
+2 Top-level testbench
+=====================
+
+The top-level testbench drives every port of ``jf_pifo_top`` from a C++
+Verilator harness and checks every output against one transaction-level
+reference model, written from the interface specification alone. Two bound
+monitors report the tree operations and the per-queue commits of the
+observation interfaces (interface specification, section 13) to the model
+through DPI-C. Every bound checker under ``dv/sva`` is compiled in, and
+assertions are on.
+
+The sources are listed below.
+
+====================================== ==========================================
+File                                   Content
+====================================== ==========================================
+``dv/model/jf_model.cpp``              reference model
+``dv/model/jf_checker.cpp``            checkpoints and replay of open outcomes
+``dv/top/jf_harness.cpp``              port drivers, MAC model, protocol checks
+``dv/top/jf_tests.cpp``                directed, register, reset and random tests
+``dv/top/jf_figures.cpp``              decision rate, latency and fidelity tests
+``dv/top/gen_fidelity.py``             generator of the fidelity workload
+``dv/sva/jf_tree_mon.sv``              tree operation monitor, bound to jf_tree
+``dv/sva/jf_qm_mon.sv``                per-queue commit monitor, bound to jf_qm
+``dv/tests/cases/fidelity_10q_1000p.txt`` fidelity workload (generated)
+``dv/top/rules.mk``                    builds, test list and figure summary
+====================================== ==========================================
+
+2.1 Builds
+----------
+
+The harness is built twice. The small build (``JF_CFG_SMALL``: 8 queues, 32
+store entries, a 2-way tree of 3 levels) carries the directed, register,
+reset and random tests. The full build carries the figures, the test with
+every queue backlogged and the tests that need deep queues. Both are built
+with ``--assert --x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2`` and the test seed, so every register and memory
+starts from values drawn from the seed. A test is run as
+``build/top/<build>/Vjf_top +test=<name> +seed=<n>``, and ``+cycles=<n>``
+sets the length of a random test.
+
+2.2 Stimulus
+------------
+
+Every valid that the harness drives rises after a random gap and is held with
+stable data until its transfer, and every ready it drives is random per
+cycle, with phases from always ready to mostly stalled. AXI4-Lite address and
+data are offered in either order, and idle buses carry random data. The MAC
+model returns the units of each transferred beat after a random delay, holds
+them all for a while, or drains the wire at 25 bytes per nanosecond and
+returns credits as each packet leaves it. ``time_ns`` advances 2.778 ns per
+cycle from a base that tests place near a wrap of the key. Resets fall at
+random points in traffic, and every port then holds a request from the first
+cycle after ``rst_n`` rises.
+
+2.3 Checks
+----------
+
+The checks made in every test are listed below.
+
+=============== ================================================================
+Check           Rule
+=============== ================================================================
+Responses       one per accepted beat, in beat order, with the exact status
+Dequeue beats   queue, length, handle and key of each beat in pop order, every
+                descriptor once unless it was dropped or flushed
+Pop order       each POP or REPLACE takes a visible entry whose key equals the
+                smallest key among the visible entries
+Keys            each inserted key and clamp outcome equals the model's rank
+                and clamp for that descriptor
+Tree operations a REPLACE for every live pop that leaves descriptors behind,
+                a waiting head arrival taken by the REPLACE of a pop that
+                empties its queue or is stale, head arrivals in commit order,
+                exactly one live entry per enabled backlogged queue, live keys
+                inside half the window
+Store           no index held by two queued descriptors, STORE_FULL only when
+                no entry is free by the 4-cycle rule
+Credits         a pop only while the balance is above zero under some allowed
+                debit timing, the balance never below -768, units sent never
+                above the limit plus the returns plus 768
+Registers       configuration values exact, counters including every event
+                before the read address handshake, status values equal to one
+                the model held within 8 cycles before the request and its
+                response
+Per-queue       each commit matches its access, its status is the model's,
+                and the response follows the commit within 4 cycles
+Walks           each walk ends within its entries plus 96 cycles of the walker
+                becoming free
+Streams         valid held with stable data until the transfer, no ready
+                following its valid within the cycle, ``s_enq_tready``
+                following no input
+Initialization  no ready and no valid until the sweep ends, then all four
+                ready outputs high in one cycle, with every request held
+                through initialization taken in that cycle
+=============== ================================================================
+
+3 Reference model
+=================
+
+3.1 Cycle order
+---------------
+
+The model advances once per clock and applies the events of a cycle in the
+order below, which is the order of the specification.
+
+1. Global register writes whose response was given in the previous cycle.
+2. The per-queue commit of the cycle, so a disable makes a pop of the same
+   cycle stale.
+3. The tree operation: the pop against the ideal PIFO and the queue's
+   descriptors, then the insert, then the window registers.
+4. The commit of the beat accepted five cycles earlier. Its cap check and
+   rank count only pops decided before the cycle, while its head-arrival
+   decision counts the pop of the same cycle.
+5. Credit returns and debits.
+
+3.2 Open store outcomes
+-----------------------
+
+A freed entry may be allocated from one to four cycles after its pop, so
+STORE_FULL and ACCEPT can both be right for a commit close to a full store.
+The model then assumes ACCEPT and keeps a copy of itself from before the
+commit. A response of STORE_FULL restores the copy and replays every later
+event with the other outcome. A reset that arrives before the response
+discards the errors found after the oldest open outcome, because they may
+belong to the wrong branch.
+
+3.3 Readings of the specification
+---------------------------------
+
+Where the specification leaves a choice, the model takes the readings below.
+
+=============================== ===============================================
+Point                           Reading
+=============================== ===============================================
+SRPT backlog at a REPLACE       descriptors whose commit with ACCEPT came
+                                before the pop cycle
+QUEUE_COUNT of the small build  reset value and ceiling of 8
+Global write effect             the cycle after ``s_axil_bvalid`` first rises
+Waiting head arrival            certainly waiting from two cycles after its
+                                commit
+Credit debit                    zero to two cycles after the pop, with the
+                                return capped before or after the debit
+CNT_POPS and QPOPS              transfers on the dequeue stream in
+                                ``reg_pop_counters``, anything from transfers
+                                to pop decisions elsewhere
+=============================== ===============================================
+
+4 Tests
+=======
+
+Every test below checks everything in section 2.3 and, in addition, the
+point given in the table. Test names in ``make test`` are
+``top_<test>_<build>_s<seed>``. The small build runs every test at seed 1
+unless stated, and the random tests at seeds 1 to 3.
+
+4.1 Corner cases of the requirements
+------------------------------------
+
+The corner cases named by the requirements are covered by the tests below.
+
+=========================== ====== =============================================
+Test                        Build  Point
+=========================== ====== =============================================
+corner_enq_last_pop         small  A second beat of a queue follows its lone
+                                   first beat after every gap from 0 to 15
+                                   cycles, so its commit sweeps across the pop
+                                   of the first. Needs ``enq_meets_last_pop``
+                                   at least 4 times.
+corner_push_replace         small  Pushes and replaces back to back at full
+                                   rate with keys near the minimum.
+corner_push_replace_full    full   The same on 3,000 queues, so pushes descend
+                                   the RAM levels.
+corner_key_wrap             small  Host ranks around 0xFFF0 on both sides of
+                                   the wrap, at and past both window edges, and
+                                   EDF keys across the wrap of
+                                   ``time_ns[21:6]``.
+corner_flush_root           small  A disable of the queue at the root commits
+                                   from two cycles before to three cycles
+                                   after its pop decision.
+corner_all_queues           full   Every queue backlogged with two descriptors
+                                   under each policy, with the decision rate.
+=========================== ====== =============================================
+
+The push that descends through a node which a replace is refilling cannot be
+seen at the observation interfaces, so it is reached by stimulus and judged by
+the pop order and keys only.
+
+4.2 Design review findings
+--------------------------
+
+Each finding of the first review that can be shown at the ports has the test
+below. Findings 9 (replace path timing) and 15 (storage table) cannot.
+
+=== =========================== ====== =========================================
+#   Test                        Build  Point
+=== =========================== ====== =========================================
+1   corner_enq_last_pop         small  as in section 4.1
+2   rate_new_queue              full   every beat opens a new queue, at least
+                                       0.5 pops per cycle
+3   dr03_window_restart         small  EDF keys after reset with
+                                       ``time_ns[21:6]`` at 40,000 are not
+                                       clamped, and small SRPT jobs after a
+                                       deep queue drained leave in size order
+4   dr04_young_skip             small  pops that skip a young smaller entry,
+                                       mixed with keys at the top window edge
+5   dr05_store_full_skew        small  a full store with pops from one queue
+                                       at a time
+6   dr06_disable_race           small  disables, re-enables and cancels under
+                                       traffic, then a full store and every
+                                       walk ended
+7   dr07_push_then_pop          small  a pop in the cycle after a push, at
+                                       least 100 times
+8   dr08_walker_progress        both   disable of a deep low-class queue under
+                                       full-rate pops, walk time printed
+10  rate_same_path              full   rate on minima that refill from one path
+11  dr11_srpt_saturation        full   200 descriptors of 256 units, then small
+                                       jobs leave first
+12  dr12_wfq_idle_return        small  a WFQ queue returns after the others
+                                       moved tags far ahead and is served
+                                       within three of their packets
+13  dr13_free_accounting        small  FREE_COUNT plus queued descriptors equals
+                                       the store size, also after a flush
+14  dr14_reg_under_traffic      small  per-queue accesses under saturating
+                                       traffic answer within 24 cycles
+=== =========================== ====== =========================================
+
+4.3 Second review cases
+-----------------------
+
+The six cases of the second review have the tests below.
+
+=== =========================== ====== =========================================
+#   Test                        Build  Point
+=== =========================== ====== =========================================
+1   sr1_host_order              small  ranks 100, 50 and 20 held by credits
+                                       leave as C, B, A
+2   sr2_wfq_alternate           full   1,000 packets of A, then B at equal
+                                       weight: no run of A longer than 3
+3   sr3_sp_idle_return          small  an SP queue back after 6,000 rounds is
+                                       served within 8 rounds of the current
+4   sr4_srpt_remaining          small  five packets of B finish before ten of A
+5   sr5_sp_subtree_rate         full   eight class-0 queues under one subtree,
+                                       one pop per cycle
+6   sr6_sp_disable_reclaim      both   a disabled class-7 queue behind busy
+                                       class-0 queues: entries return, the
+                                       re-enable answers within 24 cycles and
+                                       reads PENDING until the walk ends
+=== =========================== ====== =========================================
+
+4.4 Registers and reset
+-----------------------
+
+The register and reset tests are listed below.
+
+=========================== ====== =============================================
+Test                        Build  Point
+=========================== ====== =============================================
+reg_reset_values            both   every global register after reset, and
+                                   every per-queue register of every queue
+                                   (small) or of eight queues (full)
+reg_read_write              small  every RW register with all-ones and
+                                   patterns, field masks, QUEUE_COUNT ceiling,
+                                   writes to read-only registers answered OKAY
+reg_slverr                  both   partial strobes, unmapped offsets, QSEL at
+                                   and beyond the queues
+reg_w1c_enable_refused      small  ERROR bits set by a refused POLICY write
+                                   and by enables refused at 3 stale entries
+                                   and at the block stale limit, cleared one
+                                   bit at a time
+reg_enable_cancel           both   a held enable cancelled before the walk
+                                   ends leaves the queue disabled
+reg_drain_policy            small  POLICY refused without DRAINED and for
+                                   values above 4, DRAINED timing, a change
+                                   through every policy
+reg_counters                small  each status counter, QDROPS, QPOPS and
+                                   QDEPTH against a known pattern
+reg_pop_counters            small  CNT_POPS and QPOPS count beats sent while
+                                   the dequeue stream is held
+reg_concurrent              small  reads and writes issued in the same cycle
+reset_first_cycle           both   three resets with requests held on every
+                                   port through initialization
+reset_mid_traffic           small  eight resets at random points of traffic
+=========================== ====== =============================================
+
+4.5 Random regressions
+----------------------
+
+The random tests send beats to a few hot queues and to the others, with
+lengths from 0 to 16,383, reserved bits and bad queue numbers now and then,
+per-queue writes of every field, disables and re-enables, register reads,
+QUEUE_COUNT changes, credit starvation and resets.
+
+=========================== ====== ======= ====================================
+Test                        Build  Seeds   Point
+=========================== ====== ======= ====================================
+rand_host                   small  1 to 3  host rank, 150,000 cycles
+rand_sp                     small  1 to 3  SP with random classes
+rand_wfq                    small  1 to 3  WFQ with random costs and shift
+rand_edf                    small  1 to 3  EDF across a key wrap
+rand_srpt                   small  1 to 3  SRPT
+rand_mix                    small  1 to 3  300,000 cycles with policy changes
+rand_full                   full   1, 2    64 queues, 200,000 cycles
+=========================== ====== ======= ====================================
+
+``make top-long`` runs the six small random tests at seeds 4 to 23 for
+2,000,000 cycles each. It is not part of continuous integration.
+
+4.6 Figures
+-----------
+
+The tests below measure the figures of section 6 and fail when a figure
+misses its target.
+
+=========================== ====== =============================================
+Test                        Build  Point
+=========================== ====== =============================================
+rate_q4                     full   4 queues of 600 descriptors under each
+                                   policy, pops counted over 2,000 cycles
+rate_q64                    full   64 queues of 40 descriptors, the same
+rate_new_queue              full   12,000 beats at full rate, each to a queue
+                                   with nothing queued, under each policy
+rate_lone                   full   one queue of 2,000 descriptors under each
+                                   policy
+rate_same_path              full   200 single-descriptor queues pushed at
+                                   every 64th push behind larger filler keys,
+                                   so the minima refill from one path
+latency_idle                both   one beat at a time on an idle port, 20
+                                   beats under each policy
+fidelity_sp                 full   the fidelity workload under SP, counting
+                                   pops whose class is above the best class
+                                   visible in the tree
+fidelity_edf                full   the fidelity workload under EDF against an
+                                   ideal EDF wire fed with the same arrivals
+=========================== ====== =============================================
+
+The fidelity workload is ``dv/tests/cases/fidelity_10q_1000p.txt``, written by
+``dv/top/gen_fidelity.py`` with its default arguments. Its ten queues have
+classes 0 to 7 and EDF budgets of 16 to 200 ticks, and 1,000 packets of 64 to
+1,500 bytes arrive in bursts at 1.43 times the line rate, the load at which
+the ideal EDF misses about 10 percent of deadlines. The MAC model drains
+25 bytes per nanosecond, and CREDIT_LIMIT is 64 units, a 4 KB transmit FIFO.
+
+5 Cover points
+==============
+
+The model counts the events below, ``make test`` prints their totals per
+test as ``COVER`` lines, and a test that needs one fails when it is not
+reached.
+
+=========================== ======================================= ===================
+Cover point                 Event                                   Needed by
+=========================== ======================================= ===================
+enq_meets_last_pop          a commit meets the pop of the last      corner_enq_last_pop
+                            descriptor of its queue
+op_push_after_replace       a PUSH in the cycle after a REPLACE     corner_push_replace
+op_replace_after_push       a REPLACE in the cycle after a PUSH     corner_push_replace
+op_replace_arrival          a REPLACE that inserts a head arrival   corner_push_replace
+op_pop_after_push           a pop in the cycle after a PUSH         dr07_push_then_pop
+pop_skips_young             a pop while a young smaller entry       dr04_young_skip
+                            waits
+key_wrap                    an entering key whose wide rank lies    corner_key_wrap
+                            in another 2^16 span than the base
+clamp_low, clamp_high       the global clamp changes a key          corner_key_wrap
+sp_clamp_high               a class window clamp lowers a round     sp_class_change
+disable_root                a disable of the queue at the root      corner_flush_root
+disable_pop_in_flight       a disable within three cycles after a   corner_flush_root
+                            live pop of its queue
+pop_in_disable_cycle        a stale pop in the cycle of its         corner_flush_root
+                            queue's disable
+enable_held                 a re-enable held during a walk          dr06_disable_race
+enable_after_walk           a held enable applied at the walk end   sr6_sp_disable_reclaim
+enable_cancelled            a held enable cancelled                 reg_enable_cancel
+enable_refused              an enable refused at once               reg_w1c_enable_refused
+enable_refused_after_walk   a held enable refused at the walk end   reg_w1c_enable_refused
+status_store_full           a beat answered STORE_FULL              dr05_store_full_skew
+disable_flush               a disable with descriptors queued       dr06_disable_race
+recheck                     a walk ends                             dr08_walker_progress
+=========================== ======================================= ===================
+
+The model also counts every tree operation kind, every status code, stale
+pops, open store outcomes, policy changes and refusals, SLVERR answers and
+resets, without a test that needs them. One event is never reached:
+``sp_clamp_low``. Rounds are given at commit from the class base or above, so
+an entering round can fall below the class floor only when the class empties
+no sooner than a lower round enters, which no test arranges.
+
+6 Measured figures
+==================
+
+``make test`` prints every figure as a ``METRIC`` line after the top-level
+tests, with the largest enqueue-to-dequeue latency over all of them. The
+figures below were measured with ``make test``.
+
+========================================== =========== ========= =====================
+Figure                                     Target      Measured  Test
+========================================== =========== ========= =====================
+pops per cycle, 4 backlogged queues        1           FIG_Q4    rate_q4
+pops per cycle, 64 backlogged queues       1           FIG_Q64   rate_q64
+pops per cycle, 16,384 backlogged queues   1           FIG_QALL  corner_all_queues
+pops per cycle, every beat a new queue     0.5         FIG_NEW   rate_new_queue
+pops per cycle, lone queue                 1/3         FIG_LONE  rate_lone
+pops per cycle, same-path pattern          none        FIG_PATH  rate_same_path
+pops per cycle, 8 class-0 queues under     1           FIG_SR5   sr5_sp_subtree_rate
+one subtree
+latency on an idle port, cycles            16          FIG_LAT   latency_idle
+largest latency over all top-level tests   none        FIG_LMAX  every test
+SP priority inversions, fidelity workload  0           FIG_INV   fidelity_sp
+EDF miss rate above ideal EDF, points      0.5         FIG_EDF   fidelity_edf
+longest run of WFQ queue A against B       none        FIG_WFQ   sr2_wfq_alternate
+walk of 2,000 entries, cycles              none        FIG_WALK  dr08_walker_progress
+per-queue access under full traffic,       24          FIG_REG   dr14_reg_under_traffic
+cycles
+========================================== =========== ========= =====================
+
+The decision rates hold for each of the five policies, which ``make test``
+prints on separate lines. A rate of 0.995 or more over the measured window
+counts as one pop per cycle.
+
+7 Failures found
+================
+
+The top-level tests found the failures below. Each is kept as a test, and an
+open failure fails ``make test`` until the RTL or the specification changes.
+
+=============================== ================================================ ======
+Test                            Failure                                          State
+=============================== ================================================ ======
+reset_first_cycle               ``s_enq_tready`` rose one cycle after the        fixed
+                                AXI4-Lite ready signals
+rand_srpt, seed 1               QCTRL counted a stale entry that had already     fixed
+                                left the tree
+sr5_sp_subtree_rate             0.572 pops per cycle with 8 class-0 queues       fixed
+                                under one subtree
+reg_pop_counters                CNT_POPS and QPOPS count pop decisions, not      open
+                                beats sent on the dequeue stream
+fidelity_edf                    miss rate 1.6 points above ideal EDF             open
+corner_push_replace_full        bound assertion ``child_heads_current`` of       open
+                                the tree checker fails
+=============================== ================================================ ======
+
+8 Limits
+========
+
+The observation interfaces show tree operations, not tree nodes, so the
+internal hazards of the tree (a push crossing a node that a replace refills,
+the level-3 head mirror) are reached by stimulus and judged by the pop order
+only, together with the bound checkers of the tree. The same-path pattern is
+built from the push order, assuming pushes go to the least occupied subtree,
+and the placement itself is not observed. The fidelity figures come from one
+workload of 1,000 packets, on which one packet is 0.1 point. ``make top-long``
+was run for seeds 4 to 7 only. Coverage of RTL lines and branches is measured
+by the coverage flow, not by these tests.
