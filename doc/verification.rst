@@ -81,20 +81,25 @@ assertions are on.
 
 The sources are listed below.
 
-====================================== ==========================================
-File                                   Content
-====================================== ==========================================
-``dv/model/jf_model.cpp``              reference model
-``dv/model/jf_checker.cpp``            checkpoints and replay of open outcomes
-``dv/top/jf_harness.cpp``              port drivers, MAC model, protocol checks
-``dv/top/jf_tests.cpp``                directed, register, reset and random tests
-``dv/top/jf_figures.cpp``              decision rate, latency and fidelity tests
-``dv/top/gen_fidelity.py``             generator of the fidelity workload
-``dv/sva/jf_tree_mon.sv``              tree operation monitor, bound to jf_tree
-``dv/sva/jf_qm_mon.sv``                per-queue commit monitor, bound to jf_qm
+========================================= ======================================
+File                                      Content
+========================================= ======================================
+``dv/model/jf_model.cpp``                 reference model
+``dv/model/jf_checker.cpp``               checkpoints and replay of open outcomes
+``dv/top/jf_harness.cpp``                 port drivers, MAC model, protocol
+                                          checks
+``dv/top/jf_tests.cpp``                   directed, register, reset and random
+                                          tests
+``dv/top/jf_figures.cpp``                 decision rate, latency and fidelity
+                                          tests
+``dv/top/gen_fidelity.py``                generator of the fidelity workload
+``dv/sva/jf_tree_mon.sv``                 tree operation monitor, bound to
+                                          jf_tree
+``dv/sva/jf_qm_mon.sv``                   per-queue commit monitor, bound to
+                                          jf_qm
 ``dv/tests/cases/fidelity_10q_1000p.txt`` fidelity workload (generated)
-``dv/top/rules.mk``                    builds, test list and figure summary
-====================================== ==========================================
+``dv/top/rules.mk``                       builds, test list and figure summary
+========================================= ======================================
 
 2.1 Builds
 ----------
@@ -145,6 +150,7 @@ Tree operations a REPLACE for every live pop that leaves descriptors behind,
                 inside half the window
 Store           no index held by two queued descriptors, STORE_FULL only when
                 no entry is free by the 4-cycle rule
+Output FIFO     popped beats never more than 8 ahead of the dequeue stream
 Credits         a pop only while the balance is above zero under some allowed
                 debit timing, the balance never below -768, units sent never
                 above the limit plus the returns plus 768
@@ -369,7 +375,8 @@ rand_wfq                    small  1 to 3  WFQ with random costs and shift
 rand_edf                    small  1 to 3  EDF across a key wrap
 rand_srpt                   small  1 to 3  SRPT
 rand_mix                    small  1 to 3  300,000 cycles with policy changes
-rand_full                   full   1, 2    64 queues, 200,000 cycles
+rand_full                   full   1, 2    64 queues (seed 1) or 4,000 (seed 2),
+                                           policy from the seed, 200,000 cycles
 =========================== ====== ======= ====================================
 
 ``make top-long`` runs the six small random tests at seeds 4 to 23 for
@@ -464,27 +471,31 @@ figures below were measured with ``make test``.
 ========================================== =========== ========= =====================
 Figure                                     Target      Measured  Test
 ========================================== =========== ========= =====================
-pops per cycle, 4 backlogged queues        1           FIG_Q4    rate_q4
-pops per cycle, 64 backlogged queues       1           FIG_Q64   rate_q64
-pops per cycle, 16,384 backlogged queues   1           FIG_QALL  corner_all_queues
-pops per cycle, every beat a new queue     0.5         FIG_NEW   rate_new_queue
-pops per cycle, lone queue                 1/3         FIG_LONE  rate_lone
-pops per cycle, same-path pattern          none        FIG_PATH  rate_same_path
-pops per cycle, 8 class-0 queues under     1           FIG_SR5   sr5_sp_subtree_rate
+pops per cycle, 4 backlogged queues        1           1.000     rate_q4
+pops per cycle, 64 backlogged queues       1           1.000     rate_q64
+pops per cycle, 16,384 backlogged queues   1           1.000     corner_all_queues
+pops per cycle, every beat a new queue     0.5         1.000     rate_new_queue
+pops per cycle, lone queue                 1/3         0.500     rate_lone
+pops per cycle, same-path pattern          none        1.000     rate_same_path
+pops per cycle, 8 class-0 queues under     1           1.000     sr5_sp_subtree_rate
 one subtree
-latency on an idle port, cycles            16          FIG_LAT   latency_idle
-largest latency over all top-level tests   none        FIG_LMAX  every test
-SP priority inversions, fidelity workload  0           FIG_INV   fidelity_sp
-EDF miss rate above ideal EDF, points      0.5         FIG_EDF   fidelity_edf
-longest run of WFQ queue A against B       none        FIG_WFQ   sr2_wfq_alternate
-walk of 2,000 entries, cycles              none        FIG_WALK  dr08_walker_progress
-per-queue access under full traffic,       24          FIG_REG   dr14_reg_under_traffic
+latency on an idle port, cycles            16          11        latency_idle
+largest latency over all top-level tests   none        34,374    every test
+SP priority inversions, fidelity workload  0           0         fidelity_sp
+EDF miss rate above ideal EDF, points      0.5         1.6       fidelity_edf
+longest run of WFQ queue A against B       3           1         sr2_wfq_alternate
+walk of 1,988 entries at 0.999 pops per    none        1,999     dr08_walker_progress
+cycle, cycles
+per-queue access under full traffic,       24          10        dr14_reg_under_traffic
 cycles
 ========================================== =========== ========= =====================
 
 The decision rates hold for each of the five policies, which ``make test``
 prints on separate lines. A rate of 0.995 or more over the measured window
-counts as one pop per cycle.
+counts as one pop per cycle. The EDF figure is 10.9 percent for the block
+against 9.3 percent for the ideal wire, so it misses its target (section 7).
+The largest latency comes from ``corner_all_queues``, where 32,768
+descriptors wait behind a held dequeue stream.
 
 7 Failures found
 ================

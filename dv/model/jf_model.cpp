@@ -400,8 +400,6 @@ void Model::apply_global_writes() {
         wfq_shift_ = data & 0xF;
         break;
       case REG_QSEL:
-        // The table gives the field as 13:0, but a QSEL of 16,384 or more must
-        // answer per-queue accesses with SLVERR, so the register keeps every bit
         qsel_ = data;
         break;
       case REG_ERROR:
@@ -959,7 +957,9 @@ void Model::update_window(bool inserted, const TreeEntry *entered, bool popped,
                        ROUND_MASK;
       if (young_before && young_before->seq != taken->seq &&
           ((young_before->key >> 13) & 7) == cls) {
-        uint32_t young_round = young_before->wide & ROUND_MASK;
+        uint32_t young_round = (window_.rb[cls] + uint32_t(sdiff13(young_before->key & 0x1FFF,
+                                                                   window_.rb[cls] & 0x1FFF))) &
+                               ROUND_MASK;
         if (sdiff29(young_round, round) < 0) round = young_round;
       }
       rb[cls] = (inserted && insert_class == cls) ? min29(round, insert_round) : round;

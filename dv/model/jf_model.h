@@ -117,6 +117,7 @@ constexpr int      CREDIT_FLOOR      = -768;
 constexpr int      COMMIT_DELAY      = 5;
 constexpr int      FREE_DELAY        = 4;
 constexpr int      QOP_RESPONSE_MAX  = 4;
+constexpr int      DEQ_FIFO_BEATS    = 8;
 constexpr uint32_t ROUND_MASK        = (1u << 29) - 1;
 constexpr size_t   HISTORY_DEPTH     = 256;
 constexpr uint64_t READ_SLACK        = 8;

@@ -302,7 +302,7 @@ static void run_workload(Harness &h, const FidelityWorkload &w, uint32_t policy)
   h.run_until([&] { return h.departures.size() >= w.packets.size(); }, 200000, "the wire");
 }
 
-// Cycle length in picoseconds, as the harness drives time_ns
+// Time of a cycle in nanoseconds, as the harness drives time_ns
 static uint64_t ns_at(const Harness &h, uint64_t cycle) { return h.time_base + cycle * 2778 / 1000; }
 
 JF_TEST(fidelity_sp) {

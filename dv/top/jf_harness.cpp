@@ -599,6 +599,12 @@ void Harness::post(const Sample &s) {
   if (in_reset_ || !init_done_) return;
 
   if (s.rsp_fire) checker.check_response(s.rsp_data, cycle);
+
+  // Pops are granted only with room in the 8-beat output FIFO for every pop
+  // in flight, so decided beats never run more than 8 ahead of the stream
+  if (model().expected_deq.size() > size_t(DEQ_FIFO_BEATS) + (s.deq_fire ? 1 : 0))
+    fail("%zu popped beats wait for the dequeue stream, beyond the output FIFO",
+         model().expected_deq.size());
   if (s.deq_valid) checker.deq_valid_seen(s.deq_data, cycle);
   if (s.deq_fire) {
     checker.check_deq(s.deq_data, cycle);

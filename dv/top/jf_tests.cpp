@@ -64,7 +64,7 @@ static void disable_queue(Harness &h, uint32_t queue, uint32_t cls = 0) {
 
 static uint32_t handle_mask(uint32_t handle) { return handle & 0xFFFF; }
 
-// Cycle of the next qop commit seen by the model, found through its cover count
+// Cycle of the next pop of a queue
 static uint64_t wait_pop_of(Harness &h, uint32_t queue, uint64_t limit) {
   uint64_t before = h.model().queue(queue).pops_decided;
   h.run_until([&] { return h.model().queue(queue).pops_decided != before; }, limit, "a pop");
@@ -344,20 +344,39 @@ JF_TEST(dr08_walker_progress) {
   uint32_t nq     = queues_in_build();
   uint32_t victim = nq - 1;
   uint32_t depth  = SMALL_BUILD ? 12 : 2000;
-  h.qwrite(victim, REG_QCTRL, 7 << 8);
-  enable_queue(h, victim, 7);
+  uint32_t busy   = SMALL_BUILD ? 12 : 400;
   h.set_policy(POL_SP);
   h.qwrite(victim, REG_QCTRL, 1 | (7 << 8));
+  h.knobs.deq_ready = 0.0;
   for (uint32_t i = 0; i < depth; i++) h.send(victim, 64);
   h.run_until([&] { return h.enq_waiting() == 0; }, depth * 4 + 200, "victim backlog");
-  for (int i = 0; i < 400; i++) h.send(uint32_t(i % (nq - 1)), 64);
-  h.run(30);
-  h.qwrite(victim, REG_QCTRL, 7 << 8);
+
+  // Class 0 keeps the port busy at full rate through the walk
+  auto feed = [&] {
+    uint64_t others = h.model().queued() - h.model().queue(victim).fifo.size();
+    if (h.enq_waiting() < 2 && others < busy) h.send(uint32_t(h.pick(0, nq - 2)), 64);
+  };
+  h.knobs.deq_ready = 1.0;
+  for (int i = 0; i < 100; i++) {
+    feed();
+    h.tick();
+  }
+  h.write(REG_QSEL, victim);
+  uint32_t snapshot = uint32_t(h.model().queue(victim).fifo.size());
+  AxiHandle off     = h.axi_write(REG_QCTRL, 7 << 8);
+  uint64_t pops     = h.model().live_pops_total;
+  uint64_t start    = h.cycle;
+  for (uint64_t i = 0; i < 400000 && (!off->done || h.model().queue(victim).flushing); i++) {
+    feed();
+    h.tick();
+  }
+  double rate = double(h.model().live_pops_total - pops) / double(h.cycle - start);
   h.settle();
-  char line[160];
-  snprintf(line, sizeof(line), "walk_wait test=%s entries=%u cycles=%llu", h.test_name.c_str(),
-           depth, (unsigned long long)h.model().max_walk_wait);
+  char line[200];
+  snprintf(line, sizeof(line), "walk_wait test=%s entries=%u cycles=%llu pops_per_cycle=%.3f",
+           h.test_name.c_str(), snapshot, (unsigned long long)h.model().max_walk_wait, rate);
   h.metric(line);
+  expect(h, snapshot * 2 >= depth, "the victim drained before its disable, so the test lost its point");
   h.require_cover("recheck");
 }
 
@@ -1132,7 +1151,7 @@ JF_TEST(rand_full) {
   RandomPlan plan;
   plan.policy     = int(h.seed % 5);
   plan.cycles     = 200000;
-  plan.queues     = 64;
+  plan.queues     = h.seed % 2 ? 64 : 4000;
   random_run(h, plan);
 }
 
