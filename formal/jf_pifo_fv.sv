@@ -1,0 +1,217 @@
+// ============================================================================
+// jf_pifo_fv.sv : formal harness of the whole block, small build
+// ============================================================================
+
+module jf_pifo_fv (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        enq_valid,
+    input logic [63:0] enq_data,
+    input logic        rsp_ready,
+    input logic        deq_ready,
+    input logic        credit_valid,
+    input logic [ 7:0] credit_count
+);
+
+  `include "jf_params.vh"
+  `include "jf_defs.vh"
+
+  localparam int EW = JF_ENTRY_W;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic        enq_ready;
+  logic        rsp_valid;
+  logic [39:0] rsp_data;
+  logic        deq_valid;
+  logic [63:0] deq_data;
+  logic        awready;
+  logic        wready;
+  logic        bvalid;
+  logic [ 1:0] bresp;
+  logic        arready;
+  logic        rvalid;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+
+  // Registers keep their reset values: host rank, every queue enabled.
+  jf_pifo_top u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_enq_tvalid    (enq_valid),
+      .s_enq_tready    (enq_ready),
+      .s_enq_tdata     (enq_data),
+      .m_rsp_tvalid    (rsp_valid),
+      .m_rsp_tready    (rsp_ready),
+      .m_rsp_tdata     (rsp_data),
+      .m_deq_tvalid    (deq_valid),
+      .m_deq_tready    (deq_ready),
+      .m_deq_tdata     (deq_data),
+      .mac_credit_valid(credit_valid),
+      .mac_credit_count(credit_count),
+      .time_ns         (48'd0),
+      .s_axil_awvalid  (1'b0),
+      .s_axil_awready  (awready),
+      .s_axil_awaddr   (12'd0),
+      .s_axil_awprot   (3'd0),
+      .s_axil_wvalid   (1'b0),
+      .s_axil_wready   (wready),
+      .s_axil_wdata    (32'd0),
+      .s_axil_wstrb    (4'd0),
+      .s_axil_bvalid   (bvalid),
+      .s_axil_bready   (1'b1),
+      .s_axil_bresp    (bresp),
+      .s_axil_arvalid  (1'b0),
+      .s_axil_arready  (arready),
+      .s_axil_araddr   (12'd0),
+      .s_axil_arprot   (3'd0),
+      .s_axil_rvalid   (rvalid),
+      .s_axil_rready   (1'b1),
+      .s_axil_rdata    (rdata),
+      .s_axil_rresp    (rresp)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  // The enqueue stream holds a beat until it is taken. Beats name one of the
+  // eight queues or a bad queue, with short lengths, handle zero and any
+  // host rank.
+  logic        init = 1'b1;
+  logic        held_beat;
+  logic [63:0] held_data;
+
+  always @(posedge clk) begin
+    init      <= 1'b0;
+    held_beat <= enq_valid && !enq_ready;
+    held_data <= enq_data;
+  end
+
+  always @(*) begin
+    if (init) assume (!rst_n);
+    else assume (rst_n);
+    if (held_beat) assume (enq_valid && enq_data == held_data);
+    assume (enq_data[JF_ENQ_QUEUE_LSB+4+:10] == 10'd0);
+    assume (enq_data[JF_ENQ_LEN_LSB+8+:6] == 6'd0);
+    assume (enq_data[JF_ENQ_HANDLE_LSB+:JF_HANDLE_W] == 16'd0);
+    assume (enq_data[JF_ENQ_RSVD_LSB+:JF_ENQ_RSVD_W] == 4'd0);
+  end
+
+  // ==========================================================================
+  // Entry accounting
+  // ==========================================================================
+
+  wire [JF_DCOUNT_W+1:0] accounted = (JF_DCOUNT_W + 2)'(u_dut.qm_free_count) +
+      (JF_DCOUNT_W + 2)'(u_dut.qm_dbg_queued) + (JF_DCOUNT_W + 2)'(u_dut.aft_dbg_inflight) +
+      (JF_DCOUNT_W + 2)'(u_dut.rcl_dbg_held);
+
+  entries_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n) accounted == (JF_DCOUNT_W + 2)'(JF_DESCS));
+  walker_list_held :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.rcl_free_count <= u_dut.rcl_dbg_held);
+
+  // ==========================================================================
+  // Tree
+  // ==========================================================================
+
+  logic          ff_sorted;
+  logic          ff_tags;
+  logic          ff_counts;
+  logic          ff_heap;
+  logic          ram_sorted;
+  logic          ram_counts;
+  logic          ram_heap;
+  logic          ram_mirror;
+  logic [   4:0] root_total;
+  logic [  13:0] held_valid;
+  logic [EW-1:0] held_entry [14];
+
+  jf_tree_fv_shape #(
+      .SP_MODE(1'b0)
+  ) u_shape (
+      .root      (u_dut.u_tree.g_ff[0].g_node[0].node_q),
+      .mid0      (u_dut.u_tree.g_ff[1].g_node[0].node_q),
+      .mid1      (u_dut.u_tree.g_ff[1].g_node[1].node_q),
+      .wr_valid  (u_dut.u_tree.g_ram[0].u_level.wr_valid),
+      .wr_node   (u_dut.u_tree.g_ram[0].u_level.wr_node),
+      .wr_data   (u_dut.u_tree.g_ram[0].u_level.wr_data),
+      .ram0      (u_dut.u_tree.g_ram[0].u_level.u_nodes.g_array.mem[0]),
+      .ram1      (u_dut.u_tree.g_ram[0].u_level.u_nodes.g_array.mem[1]),
+      .ram2      (u_dut.u_tree.g_ram[0].u_level.u_nodes.g_array.mem[2]),
+      .ram3      (u_dut.u_tree.g_ram[0].u_level.u_nodes.g_array.mem[3]),
+      .mirror0   (u_dut.u_tree.g_mirror[0].head_q),
+      .mirror1   (u_dut.u_tree.g_mirror[1].head_q),
+      .mirror2   (u_dut.u_tree.g_mirror[2].head_q),
+      .mirror3   (u_dut.u_tree.g_mirror[3].head_q),
+      .ff_sorted (ff_sorted),
+      .ff_tags   (ff_tags),
+      .ff_counts (ff_counts),
+      .ff_heap   (ff_heap),
+      .ram_sorted(ram_sorted),
+      .ram_counts(ram_counts),
+      .ram_heap  (ram_heap),
+      .ram_mirror(ram_mirror),
+      .root_total(root_total),
+      .held_valid(held_valid),
+      .held_entry(held_entry)
+  );
+
+  wire ram_idle = u_dut.u_tree.g_ram[0].u_level.st_kind == JF_OP_NONE;
+
+  // One entry per queue and generation, every key within half the window
+  // above the base
+  wire [15:0] base = u_dut.rank_base_w[15:0];
+  logic       queue_gen_unique;
+  logic       keys_in_window;
+
+  always_comb begin
+    queue_gen_unique = 1'b1;
+    keys_in_window   = 1'b1;
+    for (int n = 0; n < 14; n++) begin
+      if (held_valid[n]) begin
+        if (16'(held_entry[n][JF_ENTRY_KEY_LSB+:16] - base) > 16'd32767) keys_in_window = 1'b0;
+        for (int o = n + 1; o < 14; o++) begin
+          if (held_valid[o] && held_entry[o][JF_ENTRY_GEN_LSB+:JF_QUEUE_AW+JF_GEN_W] ==
+              held_entry[n][JF_ENTRY_GEN_LSB+:JF_QUEUE_AW+JF_GEN_W])
+            queue_gen_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  tree_nodes_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_sorted && (!ram_idle || ram_sorted));
+  tree_tags_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_tags);
+  tree_counters_match :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_counts && (!ram_idle || ram_counts));
+  tree_heap_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_heap && (!ram_idle || ram_heap));
+  tree_head_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_mirror);
+  tree_count_matches_root :
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.u_tree.count_q == 16'(root_total));
+  one_entry_per_queue_generation :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || queue_gen_unique);
+  keys_within_half_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || keys_in_window);
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  wire tree_fire = u_dut.u_tree.tree_op_valid && u_dut.u_tree.tree_op_ready;
+
+  reach_push :
+  cover property (@(posedge clk) disable iff (!rst_n) tree_fire && u_dut.u_tree.tree_op_kind == JF_OP_PUSH);
+  reach_replace :
+  cover property (@(posedge clk) disable iff (!rst_n) tree_fire && u_dut.u_tree.tree_op_kind == JF_OP_REPLACE);
+  reach_three_entries :
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_tree.count_q == 16'd3);
+  reach_dequeue :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_valid && deq_ready);
+
+endmodule

@@ -1,0 +1,412 @@
+// ============================================================================
+// jf_tree_fv.sv : formal harness of the PIFO tree, small build
+// ============================================================================
+
+module jf_tree_fv #(
+    parameter bit SP_MODE    = 1'b0,
+    parameter bit FROM_RESET = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic op_valid,
+    input logic [1:0] op_kind,
+    input logic [25:0] op_entry,
+    input logic [15:0] op_raw_key,
+    input logic [1:0] op_clamp,
+    input logic anchor_in
+);
+
+  `include "jf_params.vh"
+  `include "jf_defs.vh"
+
+  // ==========================================================================
+  // Small-build geometry
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam int EW       = JF_ENTRY_W;
+  localparam int KEY_LSB  = JF_ENTRY_KEY_LSB;
+  localparam int INDICES  = 16;
+  localparam int VLD_OFF  = 2 * EW;
+  localparam int TAG_OFF  = VLD_OFF + 2;
+  localparam int CNT_OFF  = TAG_OFF + 2;
+  localparam int ROOT_CW  = 3;
+  localparam int MID_CW   = 2;
+  localparam int LEAVES   = 4;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic          ready;
+  logic [EW-1:0] pop_entry;
+  logic          first_valid;
+  logic [EW-1:0] first_entry;
+  logic          first_young;
+  logic          second_valid;
+  logic [EW-1:0] second_entry;
+  logic [  15:0] count;
+  logic          empty;
+
+  jf_tree u_tree (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tree_sp_mode     (SP_MODE),
+      .tree_op_valid    (op_valid),
+      .tree_op_ready    (ready),
+      .tree_op_kind     (op_kind),
+      .tree_op_entry    (op_entry),
+      .tree_op_raw_key  (op_raw_key),
+      .tree_op_clamp    (op_clamp),
+      .tree_pop_entry   (pop_entry),
+      .tree_first_valid (first_valid),
+      .tree_first_entry (first_entry),
+      .tree_first_young (first_young),
+      .tree_second_valid(second_valid),
+      .tree_second_entry(second_entry),
+      .tree_count       (count),
+      .tree_empty       (empty)
+  );
+
+  // ==========================================================================
+  // Key order
+  // ==========================================================================
+
+  function automatic logic key_lt(input logic [15:0] a, input logic [15:0] b);
+    logic [15:0] diff;
+    logic [12:0] round_diff;
+    diff       = a - b;
+    round_diff = a[12:0] - b[12:0];
+    if (!SP_MODE) return diff[15];
+    if (a[15:13] != b[15:13]) return a[15:13] < b[15:13];
+    return round_diff[12];
+  endfunction
+
+  function automatic logic [15:0] key_of(input logic [EW-1:0] entry);
+    return entry[KEY_LSB+:16];
+  endfunction
+
+  function automatic logic [JF_INDEX_W-1:0] index_of(input logic [EW-1:0] entry);
+    return entry[JF_INDEX_W-1:0];
+  endfunction
+
+  // ==========================================================================
+  // Ideal PIFO
+  // ==========================================================================
+
+  // Index 16 and up is never pushed, so a held entry with such an index is
+  // not live.
+  logic                  init = 1'b1;
+  logic [   INDICES-1:0] live;
+  logic [          15:0] stored_key [INDICES];
+  logic                  young_valid;
+  logic [JF_INDEX_W-1:0] young_index;
+  logic [          15:0] anchor;
+  logic                  have_candidate;
+  logic [        EW-1:0] candidate;
+
+  wire fire      = op_valid && ready;
+  wire takes     = fire && (op_kind == JF_OP_POP || op_kind == JF_OP_REPLACE);
+  wire puts      = fire && (op_kind == JF_OP_PUSH || op_kind == JF_OP_REPLACE);
+  wire [JF_INDEX_W-1:0] pop_index = index_of(pop_entry);
+  wire [JF_INDEX_W-1:0] new_index = index_of(op_entry);
+  wire [JF_QUEUE_AW-1:0] new_queue = op_entry[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
+  wire [JF_GEN_W-1:0]    new_gen   = op_entry[JF_ENTRY_GEN_LSB+:JF_GEN_W];
+
+  // Queue and generation fields follow from the index (see the stream rules)
+  function automatic logic [EW-1:0] entry_at(input logic [3:0] index);
+    logic [JF_INDEX_W-1:0] wide;
+    wide = JF_INDEX_W'(index);
+    return {stored_key[index], ~wide[JF_QUEUE_AW-1:0], wide[JF_GEN_W-1:0] ^ wide[3:2], wide};
+  endfunction
+
+  function automatic logic held(input logic [EW-1:0] entry);
+    logic [JF_INDEX_W-1:0] index;
+    index = index_of(entry);
+    return index < JF_INDEX_W'(INDICES) && live[index[3:0]] && entry_at(index[3:0]) == entry;
+  endfunction
+
+  logic [4:0] live_count;
+  logic       visible_any;
+  always_comb begin
+    live_count  = '0;
+    visible_any = 1'b0;
+    for (int i = 0; i < INDICES; i++) begin
+      live_count += 5'(live[i]);
+      if (live[i] && !(young_valid && young_index == JF_INDEX_W'(i))) visible_any = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    init <= 1'b0;
+    if (!rst_n) begin
+      live           <= '0;
+      young_valid    <= 1'b0;
+      have_candidate <= 1'b0;
+      anchor         <= anchor_in ? 16'hFFF8 : 16'h3FFC;
+    end else begin
+      if (takes) live[pop_index[3:0]] <= 1'b0;
+      if (puts) begin
+        live[new_index[3:0]]   <= 1'b1;
+        stored_key[new_index[3:0]] <= key_of(op_entry);
+      end
+      young_valid <= puts;
+      young_index <= new_index;
+      if (live_count == 0 && !fire) anchor <= anchor_in ? 16'hFFF8 : 16'h3FFC;
+
+      // Tracker look-ahead: the entry that a pop in the next cycle takes
+      have_candidate <= (takes && !first_young) ? second_valid : first_valid;
+      candidate      <= (takes && !first_young) ? second_entry : first_entry;
+    end
+  end
+
+  // ==========================================================================
+  // Legal operation stream
+  // ==========================================================================
+
+  // Keys of live entries stay in one half window above the anchor, which
+  // moves only while the tree is empty, so the anchor is below every live
+  // key and a clamped key sits at a window edge. To keep the proof small,
+  // the anchor is one of two values (one puts the 2^16 wrap inside the
+  // window), keys lie within 7 of either edge, the index is below 16 and the
+  // queue and generation fields are drawn from the index, so a mixed-up entry
+  // still shows.
+  wire [15:0] key_offset   = key_of(op_entry) - anchor;
+  wire [12:0] round_offset = op_entry[KEY_LSB+:13] - anchor[12:0];
+  wire        key_in_window = SP_MODE ? (round_offset <= 13'd4095) : (key_offset <= 16'd32767);
+  wire        key_near_edge = SP_MODE ? (round_offset[11:3] == 9'h000 || round_offset[11:3] == 9'h1FF) :
+                                        (key_offset[14:3] == 12'h000 || key_offset[14:3] == 12'hFFF);
+  wire        key_at_low    = SP_MODE ? (round_offset == 13'd0) : (key_offset == 16'd0);
+  wire        key_at_high   = SP_MODE ? (round_offset == 13'd4095) : (key_offset == 16'd32767);
+  wire        raw_matches   = SP_MODE ? (op_raw_key == key_of(op_entry)) : (op_raw_key == key_of(op_entry));
+  wire        raw_class     = !SP_MODE || (op_raw_key[15:13] == op_entry[KEY_LSB+13+:3]);
+
+  always @(*) begin
+    if (FROM_RESET && init) assume (!rst_n);
+    if (!FROM_RESET) assume (rst_n);
+    if (op_valid) begin
+      assume (op_kind != JF_OP_NONE);
+      if (op_kind == JF_OP_PUSH) assume (live_count < 5'(JF_TREE_ENTRIES));
+      if (op_kind != JF_OP_PUSH) assume (visible_any);
+      if (op_kind != JF_OP_POP) begin
+        assume (new_index < JF_INDEX_W'(INDICES));
+        assume (!live[new_index[3:0]]);
+        assume (new_queue == ~new_index[JF_QUEUE_AW-1:0]);
+        assume (new_gen == (new_index[JF_GEN_W-1:0] ^ new_index[3:2]));
+        assume (key_in_window);
+        assume (key_near_edge);
+        assume (op_clamp != 2'd3);
+        assume (raw_class);
+        if (op_clamp == JF_CLAMP_NONE) assume (raw_matches);
+        if (op_clamp == JF_CLAMP_LOW) assume (key_at_low);
+        if (op_clamp == JF_CLAMP_HIGH) assume (key_at_high);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs against the ideal PIFO
+  // ==========================================================================
+
+  logic pop_live;
+  logic pop_young;
+  logic pop_is_min;
+  logic first_live;
+  logic first_is_min;
+  logic young_right;
+  logic second_live;
+  logic second_is_next;
+
+  always_comb begin
+    pop_live       = held(pop_entry);
+    pop_young      = young_valid && young_index == pop_index;
+    first_live     = held(first_entry);
+    second_live    = held(second_entry) && index_of(second_entry) != index_of(first_entry);
+    young_right    = first_young == (young_valid && young_index == index_of(first_entry));
+    pop_is_min     = 1'b1;
+    first_is_min   = 1'b1;
+    second_is_next = 1'b1;
+    for (int i = 0; i < INDICES; i++) begin
+      if (live[i] && !(young_valid && young_index == JF_INDEX_W'(i)) &&
+          key_lt(stored_key[i], key_of(pop_entry)))
+        pop_is_min = 1'b0;
+      if (live[i] && key_lt(stored_key[i], key_of(first_entry))) first_is_min = 1'b0;
+      if (live[i] && JF_INDEX_W'(i) != index_of(first_entry) &&
+          key_lt(stored_key[i], key_of(second_entry)))
+        second_is_next = 1'b0;
+    end
+  end
+
+`ifndef JF_FV_NO_OUTPUTS
+  count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) count == 16'(live_count) && empty == (live_count == 0));
+  pop_takes_live_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !takes || pop_live);
+  pop_not_young :
+  assert property (@(posedge clk) disable iff (!rst_n) !takes || !pop_young);
+  pop_takes_minimum :
+  assert property (@(posedge clk) disable iff (!rst_n) !takes || pop_is_min);
+  pop_matches_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) !takes || init || (have_candidate && pop_entry == candidate));
+  first_valid_right :
+  assert property (@(posedge clk) disable iff (!rst_n) first_valid == (live_count != 0) &&
+                   second_valid == (live_count > 1));
+  first_is_minimum :
+  assert property (@(posedge clk) disable iff (!rst_n) !first_valid || (first_live && first_is_min && young_right));
+  second_is_next_minimum :
+  assert property (@(posedge clk) disable iff (!rst_n) !second_valid || (second_live && second_is_next));
+
+`endif
+
+  // ==========================================================================
+  // Tree internals
+  // ==========================================================================
+
+  logic          ff_sorted;
+  logic          ff_tags;
+  logic          ff_counts;
+  logic          ff_heap;
+  logic          ram_sorted;
+  logic          ram_counts;
+  logic          ram_heap;
+  logic          ram_mirror;
+  logic [   4:0] root_total;
+  logic [  13:0] held_valid;
+  logic [EW-1:0] held_entry [14];
+
+  jf_tree_fv_shape #(
+      .SP_MODE(SP_MODE)
+  ) u_shape (
+      .root      (u_tree.g_ff[0].g_node[0].node_q),
+      .mid0      (u_tree.g_ff[1].g_node[0].node_q),
+      .mid1      (u_tree.g_ff[1].g_node[1].node_q),
+      .wr_valid  (u_tree.g_ram[0].u_level.wr_valid),
+      .wr_node   (u_tree.g_ram[0].u_level.wr_node),
+      .wr_data   (u_tree.g_ram[0].u_level.wr_data),
+      .ram0      (u_tree.g_ram[0].u_level.u_nodes.g_array.mem[0]),
+      .ram1      (u_tree.g_ram[0].u_level.u_nodes.g_array.mem[1]),
+      .ram2      (u_tree.g_ram[0].u_level.u_nodes.g_array.mem[2]),
+      .ram3      (u_tree.g_ram[0].u_level.u_nodes.g_array.mem[3]),
+      .mirror0   (u_tree.g_mirror[0].head_q),
+      .mirror1   (u_tree.g_mirror[1].head_q),
+      .mirror2   (u_tree.g_mirror[2].head_q),
+      .mirror3   (u_tree.g_mirror[3].head_q),
+      .ff_sorted (ff_sorted),
+      .ff_tags   (ff_tags),
+      .ff_counts (ff_counts),
+      .ff_heap   (ff_heap),
+      .ram_sorted(ram_sorted),
+      .ram_counts(ram_counts),
+      .ram_heap  (ram_heap),
+      .ram_mirror(ram_mirror),
+      .root_total(root_total),
+      .held_valid(held_valid),
+      .held_entry(held_entry)
+  );
+
+  // The RAM level is compared only while no wave is being computed in it.
+  wire ram_idle = u_tree.g_ram[0].u_level.st_kind == JF_OP_NONE;
+
+  // Every held entry is live in the ideal PIFO, once
+  logic       held_live;
+  logic       held_unique;
+  logic [4:0] held_total;
+
+  always_comb begin
+    held_live   = 1'b1;
+    held_unique = 1'b1;
+    held_total  = '0;
+    for (int n = 0; n < 14; n++) begin
+      if (held_valid[n]) begin
+        held_total += 5'd1;
+        if (!held(held_entry[n])) held_live = 1'b0;
+        for (int o = n + 1; o < 14; o++) begin
+          if (held_valid[o] && index_of(held_entry[o]) == index_of(held_entry[n])) held_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifndef JF_FV_NO_INTERNALS
+  ff_nodes_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_sorted);
+  ff_tags_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_tags);
+  ff_counters_match :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_counts);
+  ff_heap_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_heap);
+  tree_count_matches_root :
+  assert property (@(posedge clk) disable iff (!rst_n) count == 16'(root_total));
+  ram_nodes_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_sorted);
+  ram_counters_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_counts);
+  ram_heap_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_heap);
+  ram_head_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_mirror);
+  held_entries_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || (held_live && held_unique &&
+                                                                    held_total == live_count));
+`endif
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+
+  reach_flop_levels_full :
+  cover property (@(posedge clk) disable iff (!rst_n) count == 16'd6);
+  reach_push_into_ram :
+  cover property (@(posedge clk) disable iff (!rst_n) u_tree.iss_kind == JF_OP_PUSH);
+  reach_young_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) takes && first_young);
+  reach_clamped_replace :
+  cover property (@(posedge clk) disable iff (!rst_n) takes && puts && op_clamp == JF_CLAMP_LOW);
+
+  // ==========================================================================
+  // Start from any legal idle state
+  // ==========================================================================
+
+  // Without a reset the run starts from any state that satisfies the
+  // invariants with no wave in the RAM level and no young entry, which
+  // reaches full trees and RAM-level hazards within a short bound.
+  wire [2:0] root_count0 = u_tree.g_ff[0].g_node[0].node_q[CNT_OFF+:ROOT_CW];
+  wire [2:0] root_count1 = u_tree.g_ff[0].g_node[0].node_q[CNT_OFF+ROOT_CW+:ROOT_CW];
+  wire [1:0] mid0_count0 = u_tree.g_ff[1].g_node[0].node_q[CNT_OFF+:MID_CW];
+  wire [1:0] mid0_count1 = u_tree.g_ff[1].g_node[0].node_q[CNT_OFF+MID_CW+:MID_CW];
+  wire [1:0] mid1_count0 = u_tree.g_ff[1].g_node[1].node_q[CNT_OFF+:MID_CW];
+  wire [1:0] mid1_count1 = u_tree.g_ff[1].g_node[1].node_q[CNT_OFF+MID_CW+:MID_CW];
+
+  logic        live_keys_legal;
+  logic [15:0] live_offset;
+  always_comb begin
+    live_keys_legal = 1'b1;
+    for (int i = 0; i < INDICES; i++) begin
+      live_offset = SP_MODE ? 16'(13'(stored_key[i][12:0] - anchor[12:0])) : 16'(stored_key[i] - anchor);
+      if (live[i] && !(live_offset <= 16'd7 || (live_offset >= (SP_MODE ? 16'd4088 : 16'd32760) &&
+                                               live_offset <= (SP_MODE ? 16'd4095 : 16'd32767))))
+        live_keys_legal = 1'b0;
+    end
+  end
+
+  always @(*) begin
+    if (!FROM_RESET && init) begin
+      assume (u_tree.g_ram[0].u_level.st_kind == JF_OP_NONE);
+      assume (!u_tree.g_ram[0].u_level.wr_valid);
+      assume (!u_tree.g_ram[0].u_level.byp_new_q && !u_tree.g_ram[0].u_level.byp_old_q);
+      assume (u_tree.ready_q && !u_tree.young_q);
+      assume (u_tree.count_q == 16'(live_count) && u_tree.empty_q == (live_count == 0));
+      assume (u_tree.g_ff[0].g_node[0].light_q == (root_count1 < root_count0));
+      assume (u_tree.g_ff[1].g_node[0].light_q == (mid0_count1 < mid0_count0));
+      assume (u_tree.g_ff[1].g_node[1].light_q == (mid1_count1 < mid1_count0));
+      assume (ff_sorted && ff_tags && ff_counts && ff_heap);
+      assume (ram_sorted && ram_counts && ram_heap && ram_mirror);
+      assume (held_live && held_unique && held_total == live_count);
+      assume (!young_valid && (anchor == 16'hFFF8 || anchor == 16'h3FFC));
+      assume (live_keys_legal);
+    end
+  end
+
+endmodule

@@ -1,0 +1,46 @@
+# ============================================================================
+# rules.mk : SymbiYosys jobs on the small build
+# ============================================================================
+
+# Each job copies the harness, the shipped RTL and the include files into its
+# own folder and runs one task of one .sby file. A job passes only when sby
+# reports PASS, so a failure, an error, a time-out or an unreached cover
+# fails the target.
+FORMAL_DIR  := $(BUILD)/formal
+FORMAL_SV   := $(wildcard formal/*.sv)
+FORMAL_RTL  := $(shell sed -n 's|^\(rtl/[^ ]*\.v\)$$|\1|p' $(RTL_F_FULL))
+FORMAL_INC  := rtl/include/jf_params.vh rtl/include/jf_defs.vh
+FORMAL_JOBS := tree_host tree_sp tree_cover pifo pifo_cover
+
+formal_sby_tree_host   := jf_tree
+formal_task_tree_host  := host
+formal_sby_tree_sp     := jf_tree
+formal_task_tree_sp    := sp
+formal_sby_tree_cover  := jf_tree_cover
+formal_task_tree_cover :=
+formal_sby_pifo        := jf_pifo
+formal_task_pifo       :=
+formal_sby_pifo_cover  := jf_pifo_cover
+formal_task_pifo_cover :=
+
+SBY ?= sby
+
+.PHONY: formal
+
+formal: $(foreach j,$(FORMAL_JOBS),$(FORMAL_DIR)/$(j).pass)
+	@echo "formal: all $(words $(FORMAL_JOBS)) jobs passed"
+
+$(FORMAL_DIR)/%.pass: $(FORMAL_SV) $(wildcard formal/*.sby) $(RTL_SOURCES)
+	@rm -rf $(FORMAL_DIR)/$* $@
+	@mkdir -p $(FORMAL_DIR)/$*
+	@printf '%s\n' $(notdir $(FORMAL_RTL)) > $(FORMAL_DIR)/$*/rtl_files.f
+	@{ sed '/^\[files\]/,$$d' formal/$(formal_sby_$*).sby; echo '[files]'; \
+	   for f in $(abspath $(FORMAL_SV) $(FORMAL_RTL) $(FORMAL_INC) $(FORMAL_DIR)/$*/rtl_files.f); do \
+	     echo $$f; done; } > $(FORMAL_DIR)/$*/job.sby
+	@echo "formal: $* ($(formal_sby_$*).sby $(formal_task_$*), depth \
+	  $$(sed -n 's/^depth *//p' formal/$(formal_sby_$*).sby))"
+	@timeout -k 10 900 $(SBY) -f -d $(FORMAL_DIR)/$*/run $(FORMAL_DIR)/$*/job.sby $(formal_task_$*) \
+	  > $(FORMAL_DIR)/$*/sby.log 2>&1; \
+	if grep -q 'DONE (PASS' $(FORMAL_DIR)/$*/sby.log; then touch $@; echo "PASS formal $*"; \
+	else echo "FAIL formal $*, log in $(FORMAL_DIR)/$*/sby.log"; \
+	  grep -E 'summary|DONE|ERROR' $(FORMAL_DIR)/$*/sby.log | tail -8; exit 1; fi
