@@ -41,7 +41,7 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) \
 all: lint elab test
 
 help:
-	@echo "make lint    Verilator -Wall and slang on both builds"
+	@echo "make lint    Verilator -Wall and slang on the full, small and macro-tiled builds"
 	@echo "make elab    Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
 	@echo "make test    every self-checking test under dv/"
 	@echo "make synth   full-size synthesis and timing at the slow corner (long)"

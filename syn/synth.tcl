@@ -61,6 +61,9 @@ hierarchy -check -top $top
 synth -top $top -noabc
 opt_clean -purge
 
+# Flip-flops take the names of their registers, so timing reports read
+yosys rename -wire -suffix _reg {t:$_*DFF*}
+
 # ----------------------------------------------------------------------------
 # Technology mapping
 # ----------------------------------------------------------------------------

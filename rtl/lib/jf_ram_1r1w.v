@@ -137,8 +137,7 @@ module jf_ram_1r1w #(
       wire [MACRO_ADDR_W-1:0] macro_rd_addr;
       wire [      BANK_W-1:0] wr_bank;
       wire [      BANK_W-1:0] rd_bank;
-      reg  [      BANK_W-1:0] rd_bank_q;
-      wire [       WIDTH-1:0] bank_rd_data  [0:BANKS-1];
+      wire [ BANKS*WIDTH-1:0] bank_rd_data;
 
       // Address split
       if (ADDR_W > MACRO_ADDR_W) begin : g_addr_split
@@ -158,14 +157,18 @@ module jf_ram_1r1w #(
         assign rd_bank       = 1'b0;
       end
 
-      // The output mux follows the bank read last, so it holds with the macros
-      always @(posedge clk) begin
-        if (rd_en) begin
-          rd_bank_q <= rd_bank;
-        end
-      end
+      // Read mux, an OR of the banks gated by a one-hot select
+      genvar bit_index;
+      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_column
+        wire [BANKS-1:0] column;
 
-      assign rd_data = bank_rd_data[rd_bank_q];
+        genvar column_bank;
+        for (column_bank = 0; column_bank < BANKS; column_bank = column_bank + 1) begin : g_gather
+          assign column[column_bank] = bank_rd_data[column_bank*WIDTH+bit_index];
+        end
+
+        assign rd_data[bit_index] = |column;
+      end
 
       genvar bank;
       genvar slice;
@@ -175,8 +178,16 @@ module jf_ram_1r1w #(
         wire             bank_wr_en = wr_en && (wr_bank == BANK_ID);
         wire             bank_rd_en = rd_en && (rd_bank == BANK_ID);
         wire [WIDTH-1:0] bank_word;
+        reg              bank_selected_q;
 
-        assign bank_rd_data[bank] = bank_word;
+        // Follows the bank read last, so the output holds with the macros
+        always @(posedge clk) begin
+          if (rd_en) begin
+            bank_selected_q <= (rd_bank == BANK_ID);
+          end
+        end
+
+        assign bank_rd_data[bank*WIDTH+:WIDTH] = bank_word & {WIDTH{bank_selected_q}};
 
         for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
           localparam LSB = slice * MACRO_WIDTH;

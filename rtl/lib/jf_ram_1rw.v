@@ -156,8 +156,7 @@ module jf_ram_1rw #(
       wire                    rd_en = en && !wr_en;
       wire [MACRO_ADDR_W-1:0] macro_addr;
       wire [      BANK_W-1:0] bank_sel;
-      reg  [      BANK_W-1:0] rd_bank_q;
-      wire [       WIDTH-1:0] bank_rd_data         [0:BANKS-1];
+      wire [ BANKS*WIDTH-1:0] bank_rd_data;
 
       // Address split
       if (ADDR_W > MACRO_ADDR_W) begin : g_addr_split
@@ -171,14 +170,18 @@ module jf_ram_1rw #(
         assign bank_sel   = 1'b0;
       end
 
-      // The output mux follows the bank read last, so it holds with the macros
-      always @(posedge clk) begin
-        if (rd_en) begin
-          rd_bank_q <= bank_sel;
-        end
-      end
+      // Read mux, an OR of the banks gated by a one-hot select
+      genvar bit_index;
+      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_column
+        wire [BANKS-1:0] column;
 
-      assign rd_data = bank_rd_data[rd_bank_q];
+        genvar column_bank;
+        for (column_bank = 0; column_bank < BANKS; column_bank = column_bank + 1) begin : g_gather
+          assign column[column_bank] = bank_rd_data[column_bank*WIDTH+bit_index];
+        end
+
+        assign rd_data[bit_index] = |column;
+      end
 
       genvar bank;
       genvar slice;
@@ -187,8 +190,16 @@ module jf_ram_1rw #(
 
         wire             bank_en = en && (bank_sel == BANK_ID);
         wire [WIDTH-1:0] bank_word;
+        reg              bank_selected_q;
 
-        assign bank_rd_data[bank] = bank_word;
+        // Follows the bank read last, so the output holds with the macros
+        always @(posedge clk) begin
+          if (rd_en) begin
+            bank_selected_q <= (bank_sel == BANK_ID);
+          end
+        end
+
+        assign bank_rd_data[bank*WIDTH+:WIDTH] = bank_word & {WIDTH{bank_selected_q}};
 
         for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
           localparam LSB = slice * MACRO_WIDTH;
