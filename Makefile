@@ -46,6 +46,7 @@ help:
 	@echo "make test    every self-checking test under dv/"
 	@echo "make synth   full-size synthesis and timing at the slow corner (long)"
 	@echo "make pnr     OpenROAD flow on the small build (long)"
+	@echo "Fragments under dv/ and formal/ add their own targets, such as make formal"
 
 # ============================================================================
 # Lint
@@ -150,7 +151,7 @@ $(BUILD)/elab/%.ok: $(RTL_SOURCES)
 # or as XPASS, which fails the run, once it passes. The last line of make test
 # counts the results, and the target fails when a test failed or none ran.
 TESTS :=
--include $(wildcard dv/*/rules.mk)
+-include $(wildcard dv/*/rules.mk formal/rules.mk)
 
 RESULTS := $(BUILD)/results
 
