@@ -105,7 +105,7 @@ module jf_tree (
   // ==========================================================================
 
   reg         ready_q;
-  reg         bubble_q;
+  reg         sp_mode_q;
   reg         young_q;
   reg         second_child_q;
   reg  [15:0] count_q;
@@ -120,7 +120,6 @@ module jf_tree (
   wire        root_second;
   wire        child_mode;
   wire        young_before;
-  wire        hazard;
   wire        young_next;
   wire        second_child_next;
   wire        second_child_cmp;
@@ -138,13 +137,17 @@ module jf_tree (
 
   // A replacement smaller than the skipped young head takes its place, and
   // the young entry moves down into the node being refilled.
-  assign young_before = is_replace && child_mode && g_ff[0].x_lt[0];
+  assign young_before = is_replace && child_mode && g_ff[0].head_x_lt[0];
 
   // ==========================================================================
   // Flip-flop levels
   // ==========================================================================
 
   wire [X_NODES*EW-1:0] mirror;
+  wire [        EW-1:0] ahead_first;
+  wire [         W-1:0] ahead_first_lt;
+  wire                  ahead_x_lt_first;
+  wire                  ahead_link;
 
   genvar k;
   genvar n;
@@ -170,28 +173,35 @@ module jf_tree (
       wire [    NODES*TW-1:0] head_tags;
 
       // ------------------------------------------------------------------------
-      // Path
+      // Paths
       // ------------------------------------------------------------------------
 
+      // Both paths are selected from registers, so the op kind only picks
+      // between finished results late in the cycle.
       wire [          AW-1:0] hp_idx;
       wire [          AW-1:0] pp_idx;
       wire [          AW-1:0] path_idx;
       wire [          TW-1:0] hp_next;
       wire [          TW-1:0] pp_next;
-      wire [          TW-1:0] branch;
-      wire [      NODE_W-1:0] pnode;
-      wire [        W*EW-1:0] ent;
-      wire [           W-1:0] vld;
-      wire [        W*TW-1:0] tag;
-      wire [        W*CW-1:0] cnt;
+      wire [      NODE_W-1:0] head_node;
+      wire [      NODE_W-1:0] push_node;
+      wire [        W*EW-1:0] head_ent;
+      wire [           W-1:0] head_vld;
+      wire [        W*TW-1:0] head_tag;
+      wire [        W*CW-1:0] head_cnt;
+      wire [        W*EW-1:0] push_ent;
+      wire [           W-1:0] push_vld;
+      wire [        W*TW-1:0] push_tag;
+      wire [        W*CW-1:0] push_cnt;
 
       if (k == 0) begin : g_root_path
-        assign hp_idx   = 1'b0;
-        assign pp_idx   = 1'b0;
-        assign path_idx = 1'b0;
-        assign pnode    = nodes;
-        assign hp_next  = root_second ? tag[TW+:TW] : tag[TW-1:0];
-        assign pp_next  = lights;
+        assign hp_idx    = 1'b0;
+        assign pp_idx    = 1'b0;
+        assign path_idx  = 1'b0;
+        assign head_node = nodes;
+        assign push_node = nodes;
+        assign hp_next   = root_second ? head_tag[TW+:TW] : head_tag[TW-1:0];
+        assign pp_next   = lights;
         wire [2+TW-1:0] root_unused = {hp_idx, pp_idx, head_tags};
       end else begin : g_inner_path
         if (k == 1) begin : g_second
@@ -201,17 +211,30 @@ module jf_tree (
           assign hp_idx = {g_ff[k-1].hp_idx, g_ff[k-1].hp_next};
           assign pp_idx = {g_ff[k-1].pp_idx, g_ff[k-1].pp_next};
         end
-        assign path_idx = is_push ? pp_idx : hp_idx;
-        assign pnode    = nodes[path_idx*NODE_W+:NODE_W];
-        assign hp_next  = head_tags[hp_idx*TW+:TW];
-        assign pp_next  = lights[pp_idx*TW+:TW];
+        assign path_idx  = is_push ? pp_idx : hp_idx;
+        assign head_node = nodes[hp_idx*NODE_W+:NODE_W];
+        assign push_node = nodes[pp_idx*NODE_W+:NODE_W];
+        assign hp_next   = head_tags[hp_idx*TW+:TW];
+        assign pp_next   = lights[pp_idx*TW+:TW];
       end
 
-      assign branch = is_push ? pp_next : hp_next;
-      assign ent    = pnode[W*EW-1:0];
-      assign vld    = pnode[VLD_OFF+:W];
-      assign tag    = pnode[TAG_OFF+:W*TW];
-      assign cnt    = pnode[CNT_OFF+:W*CW];
+      assign head_ent = head_node[W*EW-1:0];
+      assign head_vld = head_node[VLD_OFF+:W];
+      assign head_tag = head_node[TAG_OFF+:W*TW];
+      assign head_cnt = head_node[CNT_OFF+:W*CW];
+      assign push_ent = push_node[W*EW-1:0];
+      assign push_vld = push_node[VLD_OFF+:W];
+      assign push_tag = push_node[TAG_OFF+:W*TW];
+      assign push_cnt = push_node[CNT_OFF+:W*CW];
+
+      // Keys of the last flip-flop level, for the forwarded-head compares
+      if (k == FF - 1) begin : g_last_keys
+        wire [W*JF_KEY_W-1:0] head_key;
+
+        for (i = 0; i < W; i = i + 1) begin : g_key
+          assign head_key[i*JF_KEY_W+:JF_KEY_W] = head_ent[i*EW+KEY_LSB+:JF_KEY_W];
+        end
+      end
 
       // ------------------------------------------------------------------------
       // Compares
@@ -219,42 +242,62 @@ module jf_tree (
 
       wire [EW-1:0] refill;
       wire          refill_valid;
-      wire [ W-1:0] x_lt;
+      wire [ W-1:0] head_x_lt;
+      wire [ W-1:0] push_x_lt;
       wire [ W-1:0] refill_lt;
       wire          x_lt_refill;
+      wire [EW-1:0] below_head;
+      wire [ W-1:0] below_lt;
 
-      assign refill_valid = (cnt[branch*CW+:CW] != {CW{1'b0}});
+      assign refill_valid = (head_cnt[hp_next*CW+:CW] != {CW{1'b0}});
 
       if (k < FF - 1) begin : g_refill_ff
-        assign refill      = g_ff[k+1].ent[EW-1:0];
-        assign x_lt_refill = g_ff[k+1].x_lt[0];
+        assign below_head  = g_ff[k+1].head_ent[EW-1:0];
+        assign refill      = below_head;
+        assign refill_lt   = below_lt;
+        assign x_lt_refill = g_ff[k+1].head_x_lt[0];
       end else begin : g_refill_mirror
-        assign refill = mirror[{hp_idx, hp_next}*EW+:EW];
+        wire x_lt_mirror;
 
-        jf_tree_cmp u_x_refill_cmp (
-            .sp_mode(tree_sp_mode),
+        // The mirror is stale for a node that the first RAM level is
+        // changing now, and the forwarded head with its compares replaces it.
+        assign below_head  = mirror[{hp_idx, hp_next}*EW+:EW];
+        assign refill      = ahead_link ? ahead_first : below_head;
+        assign refill_lt   = ahead_link ? ahead_first_lt : below_lt;
+        assign x_lt_refill = ahead_link ? ahead_x_lt_first : x_lt_mirror;
+
+        jf_tree_cmp u_x_mirror_cmp (
+            .sp_mode(sp_mode_q),
             .a_key  (tree_op_raw_key),
             .a_clamp(tree_op_clamp),
-            .b_key  (refill[KEY_LSB+:JF_KEY_W]),
-            .a_lt_b (x_lt_refill)
+            .b_key  (below_head[KEY_LSB+:JF_KEY_W]),
+            .a_lt_b (x_lt_mirror)
         );
       end
 
       for (i = 0; i < W; i = i + 1) begin : g_cmp
-        jf_tree_cmp u_x_cmp (
-            .sp_mode(tree_sp_mode),
+        jf_tree_cmp u_head_x_cmp (
+            .sp_mode(sp_mode_q),
             .a_key  (tree_op_raw_key),
             .a_clamp(tree_op_clamp),
-            .b_key  (ent[i*EW+KEY_LSB+:JF_KEY_W]),
-            .a_lt_b (x_lt[i])
+            .b_key  (head_ent[i*EW+KEY_LSB+:JF_KEY_W]),
+            .a_lt_b (head_x_lt[i])
         );
 
-        jf_tree_cmp u_refill_cmp (
-            .sp_mode(tree_sp_mode),
-            .a_key  (refill[KEY_LSB+:JF_KEY_W]),
+        jf_tree_cmp u_push_x_cmp (
+            .sp_mode(sp_mode_q),
+            .a_key  (tree_op_raw_key),
+            .a_clamp(tree_op_clamp),
+            .b_key  (push_ent[i*EW+KEY_LSB+:JF_KEY_W]),
+            .a_lt_b (push_x_lt[i])
+        );
+
+        jf_tree_cmp u_below_cmp (
+            .sp_mode(sp_mode_q),
+            .a_key  (below_head[KEY_LSB+:JF_KEY_W]),
             .a_clamp(JF_CLAMP_NONE),
-            .b_key  (ent[i*EW+KEY_LSB+:JF_KEY_W]),
-            .a_lt_b (refill_lt[i])
+            .b_key  (head_ent[i*EW+KEY_LSB+:JF_KEY_W]),
+            .a_lt_b (below_lt[i])
         );
       end
 
@@ -271,35 +314,32 @@ module jf_tree (
       reg     [ W-1:0] first_free;
       wire             light_x_lt;
       wire             carry_parent;
-      wire             push_hazard;
 
       integer          s;
 
       always @* begin
         light_entry = {EW{1'b0}};
         for (s = 0; s < W; s = s + 1) begin
-          light_slot[s] = (tag[s*TW+:TW] == pp_next);
+          light_slot[s] = (push_tag[s*TW+:TW] == pp_next);
           if (light_slot[s]) begin
-            light_entry = light_entry | ent[s*EW+:EW];
+            light_entry = light_entry | push_ent[s*EW+:EW];
           end
-          first_free[s] = !vld[s] && ((s == 0) || vld[(s+W-1)%W]);
+          first_free[s] = !push_vld[s] && ((s == 0) || push_vld[(s+W-1)%W]);
         end
       end
 
-      assign full         = &vld;
-      assign light_x_lt   = |(x_lt & light_slot);
+      assign full         = &push_vld;
+      assign light_x_lt   = |(push_x_lt & light_slot);
       assign carry_parent = parent_in || light_x_lt;
 
       if (k == 0) begin : g_root_push
-        assign push_here   = 1'b1;
-        assign parent_in   = 1'b0;
-        assign push_entry  = tree_op_entry;
-        assign push_hazard = light_slot[0];
+        assign push_here  = 1'b1;
+        assign parent_in  = 1'b0;
+        assign push_entry = tree_op_entry;
       end else begin : g_inner_push
-        assign push_here   = g_ff[k-1].push_here && g_ff[k-1].full;
-        assign parent_in   = g_ff[k-1].carry_parent;
-        assign push_entry  = parent_in ? g_ff[k-1].light_entry : tree_op_entry;
-        assign push_hazard = g_ff[k-1].push_hazard && (light_slot[0] || parent_in || x_lt[0]);
+        assign push_here  = g_ff[k-1].push_here && g_ff[k-1].full;
+        assign parent_in  = g_ff[k-1].carry_parent;
+        assign push_entry = parent_in ? g_ff[k-1].light_entry : tree_op_entry;
       end
 
       // ------------------------------------------------------------------------
@@ -309,24 +349,30 @@ module jf_tree (
       wire         hole;
       wire         down;
       wire         moved;
+      wire         pop_hole;
+      wire         pop_moved;
       wire [W-1:0] hole_slot;
-      wire         head_hazard;
 
-      assign down  = refill_valid && (is_pop || !x_lt_refill);
-      assign moved = hole && !young_before && down;
+      assign down      = refill_valid && (is_pop || !x_lt_refill);
+      assign moved     = hole && !young_before && down;
+
+      // Pop holes follow the counters alone, which keeps compares off the
+      // counter update
+      assign pop_moved = pop_hole && refill_valid;
 
       if (k == 0) begin : g_root_head
-        assign hole        = is_head_op && (!child_mode || young_before);
-        assign hole_slot   = root_second ? (FIRST_SLOT << 1) : FIRST_SLOT;
-        assign head_hazard = child_mode || (!root_second && (!vld[1] || refill_lt[1]));
+        assign hole      = is_head_op && (!child_mode || young_before);
+        assign pop_hole  = !child_mode;
+        assign hole_slot = root_second ? (FIRST_SLOT << 1) : FIRST_SLOT;
       end else begin : g_inner_head
         if (k == 1) begin : g_second
-          assign hole = is_head_op && (g_ff[0].moved || child_mode);
+          assign hole     = is_head_op && (g_ff[0].moved || child_mode);
+          assign pop_hole = g_ff[0].pop_moved || child_mode;
         end else begin : g_deeper
-          assign hole = g_ff[k-1].moved;
+          assign hole     = g_ff[k-1].moved;
+          assign pop_hole = g_ff[k-1].pop_moved;
         end
-        assign hole_slot   = FIRST_SLOT;
-        assign head_hazard = g_ff[k-1].head_hazard && (!vld[1] || refill_lt[1]);
+        assign hole_slot = FIRST_SLOT;
       end
 
       // ------------------------------------------------------------------------
@@ -341,6 +387,10 @@ module jf_tree (
       reg  [     W-1:0] cnt_inc;
       reg  [     W-1:0] cnt_dec;
       reg  [  W*CW-1:0] cnt_new;
+      wire [  W*EW-1:0] ent_in;
+      wire [     W-1:0] vld_in;
+      wire [  W*TW-1:0] tag_in;
+      wire [  W*CW-1:0] cnt_in;
       wire [  W*EW-1:0] ent_new;
       wire [     W-1:0] vld_new;
       wire [  W*TW-1:0] tag_new;
@@ -349,18 +399,24 @@ module jf_tree (
       wire [    TW-1:0] light_new;
       wire [NODE_W-1:0] node_new;
 
+      assign ent_in = is_push ? push_ent : head_ent;
+      assign vld_in = is_push ? push_vld : head_vld;
+      assign tag_in = is_push ? push_tag : head_tag;
+      assign cnt_in = is_push ? push_cnt : head_cnt;
+
       always @* begin
         rm        = {W{1'b0}};
         ins_entry = tree_op_entry;
         ins_valid = 1'b1;
         ins_front = 1'b0;
-        ins_after = ~x_lt;
+        ins_after = ~head_x_lt;
         cnt_inc   = {W{1'b0}};
         cnt_dec   = {W{1'b0}};
 
         if (is_push) begin
           ins_entry = push_entry;
           ins_front = parent_in;
+          ins_after = ~push_x_lt;
           if (push_here) begin
             if (!full) begin
               rm = first_free;
@@ -374,7 +430,7 @@ module jf_tree (
           if (young_before) begin
             ins_front = 1'b1;
             if (k == 1) begin
-              ins_entry = g_ff[0].ent[EW-1:0];
+              ins_entry = g_ff[0].head_ent[EW-1:0];
             end
           end else if (down) begin
             ins_entry = refill;
@@ -382,13 +438,13 @@ module jf_tree (
           end else if (is_pop) begin
             ins_valid = 1'b0;
           end
-          if (is_pop && refill_valid && (hole || ((k == 0) && child_mode))) begin
+          if (is_pop && refill_valid && (pop_hole || ((k == 0) && child_mode))) begin
             cnt_dec = FIRST_SLOT << hp_next;
           end
         end
 
         for (s = 0; s < W; s = s + 1) begin
-          cnt_new[s*CW+:CW] = cnt[s*CW+:CW] + {{(CW - 1) {1'b0}}, cnt_inc[s]}
+          cnt_new[s*CW+:CW] = cnt_in[s*CW+:CW] + {{(CW - 1) {1'b0}}, cnt_inc[s]}
               - {{(CW - 1) {1'b0}}, cnt_dec[s]};
         end
       end
@@ -398,9 +454,9 @@ module jf_tree (
           .ENTRY_W(EW),
           .TAG_W  (TW)
       ) u_node (
-          .in_entry     (ent),
-          .in_valid     (vld),
-          .in_tag       (tag),
+          .in_entry     (ent_in),
+          .in_valid     (vld_in),
+          .in_tag       (tag_in),
           .remove       (rm),
           .ins_entry    (ins_entry),
           .ins_valid    (ins_valid),
@@ -426,6 +482,9 @@ module jf_tree (
 
       if (k != 0) begin : g_inner_first
         wire inner_unused = ins_first;
+      end
+      if (k == FF - 1) begin : g_last_pop
+        wire last_unused = pop_moved;
       end
 
       // ------------------------------------------------------------------------
@@ -455,10 +514,10 @@ module jf_tree (
 
       // Head below root entry 0, for the second entry
       if (k == 1) begin : g_first_child
-        wire [EW-1:0] head = nodes[g_ff[0].tag[TW-1:0]*NODE_W+:EW];
+        wire [EW-1:0] head = nodes[g_ff[0].head_tag[TW-1:0]*NODE_W+:EW];
       end
       if (k == 0) begin : g_first_child_count
-        wire nonempty = (cnt[tag[TW-1:0]*CW+:CW] != {CW{1'b0}});
+        wire nonempty = (head_cnt[head_tag[TW-1:0]*CW+:CW] != {CW{1'b0}});
       end
     end
   endgenerate
@@ -490,18 +549,35 @@ module jf_tree (
     end
   end
 
-  assign iss_node  = {g_ff[FF-1].path_idx, g_ff[FF-1].branch};
-  assign iss_pcnt  = g_ff[FF-1].cnt[g_ff[FF-1].branch*LAST_CW+:LAST_CW];
-  assign iss_par   = is_push && g_ff[FF-1].carry_parent;
+  assign iss_node = is_push ? {g_ff[FF-1].pp_idx, g_ff[FF-1].pp_next} :
+      {g_ff[FF-1].hp_idx, g_ff[FF-1].hp_next};
+  assign iss_pcnt = is_push ? g_ff[FF-1].push_cnt[g_ff[FF-1].pp_next*LAST_CW+:LAST_CW] :
+      g_ff[FF-1].head_cnt[g_ff[FF-1].hp_next*LAST_CW+:LAST_CW];
+  assign iss_par = is_push && g_ff[FF-1].carry_parent;
   assign iss_entry = iss_par ? g_ff[FF-1].light_entry : tree_op_entry;
 
   // ==========================================================================
   // RAM levels
   // ==========================================================================
 
+  localparam integer RAM_LEVELS = LEVELS - FF;
+
+  wire [   RAM_LEVELS*JF_OP_W-1:0] la_kind;
+  wire [           RAM_LEVELS-1:0] la_par;
+  wire [         RAM_LEVELS*W-1:0] la_valid;
+  wire [           RAM_LEVELS-1:0] la_refill_valid;
+  wire [           RAM_LEVELS-1:0] la_link;
+  wire [      RAM_LEVELS*W*EW-1:0] la_node_entry;
+  wire [        RAM_LEVELS*EW-1:0] la_entry;
+  wire [RAM_LEVELS*JF_CLAMP_W-1:0] la_clamp;
+  wire [        RAM_LEVELS*EW-1:0] la_row_head;
+  wire [        RAM_LEVELS*EW-1:0] la_refill;
+  wire [         RAM_LEVELS*W-1:0] la_refill_lt;
+  wire [           RAM_LEVELS-1:0] la_x_lt_refill;
+
   genvar r;
   generate
-    for (r = 0; r < LEVELS - FF; r = r + 1) begin : g_ram
+    for (r = 0; r < RAM_LEVELS; r = r + 1) begin : g_ram
       // verilog_format: off
       localparam integer LEVEL  = FF + r;
       localparam integer AW     = LEVEL * TW;
@@ -524,6 +600,9 @@ module jf_tree (
       wire                  head_wr;
       wire [        AW-1:0] head_node;
       wire [        EW-1:0] head_entry;
+      wire [   JF_OP_W-1:0] st_kind;
+      wire [        AW-1:0] st_node;
+      wire [        TW-1:0] head_tag;
 
       wire [   JF_OP_W-1:0] in_kind;
       wire [        AW-1:0] in_node;
@@ -531,6 +610,7 @@ module jf_tree (
       wire [        EW-1:0] in_entry;
       wire                  in_par;
       wire [JF_CLAMP_W-1:0] in_clamp;
+      wire                  in_read;
 
       if (r == 0) begin : g_from_ff
         assign in_kind  = iss_kind;
@@ -539,6 +619,7 @@ module jf_tree (
         assign in_entry = iss_entry;
         assign in_par   = iss_par;
         assign in_clamp = tree_op_clamp;
+        assign in_read  = op_fire;
         assign hrd_en   = 1'b0;
         assign hrd_row  = {(AW - TW) {1'b0}};
       end else begin : g_from_ram
@@ -548,16 +629,21 @@ module jf_tree (
         assign in_entry = g_ram[r-1].nxt_entry;
         assign in_par   = g_ram[r-1].nxt_par;
         assign in_clamp = g_ram[r-1].nxt_clamp;
+        assign in_read  = (g_ram[r-1].st_kind != JF_OP_NONE);
         assign hrd_en   = g_ram[r-1].hrq_en;
         assign hrd_row  = g_ram[r-1].hrq_row;
       end
 
+      // The level below works on this level's refill child in this cycle
       if (LEVEL < LEVELS - 1) begin : g_child
         assign child_heads = g_ram[r+1].hrd_heads;
+        assign la_link[r]  = (g_ram[r+1].st_kind != JF_OP_NONE) &&
+            (g_ram[r+1].st_node == {st_node, head_tag});
       end else begin : g_leaf
         assign child_heads = {(W * EW) {1'b0}};
-        wire [AW+TW+CW+EW+JF_OP_W+JF_CLAMP_W+AW+1:0] leaf_unused = {
-          nxt_kind, nxt_node, nxt_pcnt, nxt_entry, nxt_par, nxt_clamp, hrq_en, hrq_row
+        assign la_link[r]  = 1'b0;
+        wire [AW+2*TW+CW+EW+JF_OP_W+JF_CLAMP_W+AW+1:0] leaf_unused = {
+          nxt_kind, nxt_node, nxt_pcnt, nxt_entry, nxt_par, nxt_clamp, hrq_en, hrq_row, head_tag
         };
       end
 
@@ -573,33 +659,78 @@ module jf_tree (
           .PCNT_W(PCW),
           .HEADS (r != 0)
       ) u_level (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .sp_mode    (tree_sp_mode),
-          .iss_kind   (in_kind),
-          .iss_node   (in_node),
-          .iss_pcnt   (in_pcnt),
-          .iss_entry  (in_entry),
-          .iss_par    (in_par),
-          .iss_clamp  (in_clamp),
-          .nxt_kind   (nxt_kind),
-          .nxt_node   (nxt_node),
-          .nxt_pcnt   (nxt_pcnt),
-          .nxt_entry  (nxt_entry),
-          .nxt_par    (nxt_par),
-          .nxt_clamp  (nxt_clamp),
-          .hrq_en     (hrq_en),
-          .hrq_row    (hrq_row),
-          .child_heads(child_heads),
-          .hrd_en     (hrd_en),
-          .hrd_row    (hrd_row),
-          .hrd_heads  (hrd_heads),
-          .head_wr    (head_wr),
-          .head_node  (head_node),
-          .head_entry (head_entry)
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .sp_mode          (sp_mode_q),
+          .iss_kind         (in_kind),
+          .iss_node         (in_node),
+          .iss_pcnt         (in_pcnt),
+          .iss_entry        (in_entry),
+          .iss_par          (in_par),
+          .iss_clamp        (in_clamp),
+          .iss_read         (in_read),
+          .nxt_kind         (nxt_kind),
+          .nxt_node         (nxt_node),
+          .nxt_pcnt         (nxt_pcnt),
+          .nxt_entry        (nxt_entry),
+          .nxt_par          (nxt_par),
+          .nxt_clamp        (nxt_clamp),
+          .hrq_en           (hrq_en),
+          .hrq_row          (hrq_row),
+          .child_heads      (child_heads),
+          .hrd_en           (hrd_en),
+          .hrd_row          (hrd_row),
+          .hrd_heads        (hrd_heads),
+          .head_wr          (head_wr),
+          .head_node        (head_node),
+          .head_entry       (head_entry),
+          .ahead_refill     (la_refill[r*EW+:EW]),
+          .ahead_refill_lt  (la_refill_lt[r*W+:W]),
+          .ahead_x_lt_refill(la_x_lt_refill[r]),
+          .la_kind          (st_kind),
+          .la_node          (st_node),
+          .la_head_tag      (head_tag),
+          .la_par           (la_par[r]),
+          .la_valid         (la_valid[r*W+:W]),
+          .la_refill_valid  (la_refill_valid[r]),
+          .la_node_entry    (la_node_entry[r*W*EW+:W*EW]),
+          .la_entry         (la_entry[r*EW+:EW]),
+          .la_clamp         (la_clamp[r*JF_CLAMP_W+:JF_CLAMP_W]),
+          .la_row_head      (la_row_head[r*EW+:EW])
       );
+
+      assign la_kind[r*JF_OP_W+:JF_OP_W] = st_kind;
     end
   endgenerate
+
+  jf_tree_ahead #(
+      .LEVELS(RAM_LEVELS)
+  ) u_ahead (
+      .sp_mode        (sp_mode_q),
+      .kind           (la_kind),
+      .par            (la_par),
+      .node_valid     (la_valid),
+      .refill_valid   (la_refill_valid),
+      .link           (la_link),
+      .node_entry     (la_node_entry),
+      .entry          (la_entry),
+      .clamp          (la_clamp),
+      .row_head       (la_row_head),
+      .ff_slot_key    (g_ff[FF-1].g_last_keys.head_key),
+      .ff_key         (tree_op_raw_key),
+      .ff_clamp       (tree_op_clamp),
+      .refill         (la_refill),
+      .refill_lt      (la_refill_lt),
+      .entry_lt_refill(la_x_lt_refill),
+      .first_head     (ahead_first),
+      .first_lt       (ahead_first_lt),
+      .ff_lt_first    (ahead_x_lt_first)
+  );
+
+  // The first RAM level may be changing the head that the last flip-flop
+  // level refills from, in which case its new head is taken instead.
+  assign ahead_link = (g_ram[0].st_kind != JF_OP_NONE) &&
+      (g_ram[0].st_node == {g_ff[FF-1].hp_idx, g_ff[FF-1].hp_next});
 
   // ==========================================================================
   // Head mirror of the first RAM level
@@ -634,14 +765,14 @@ module jf_tree (
   wire          child_head_valid;
   wire          child_lt_second;
 
-  assign root_first        = g_ff[0].ent[EW-1:0];
-  assign root_second_entry = g_ff[0].ent[EW+:EW];
-  assign root_second_valid = g_ff[0].vld[1];
+  assign root_first        = g_ff[0].head_ent[EW-1:0];
+  assign root_second_entry = g_ff[0].head_ent[EW+:EW];
+  assign root_second_valid = g_ff[0].head_vld[1];
   assign child_head        = g_ff[1].g_first_child.head;
   assign child_head_valid  = g_ff[0].g_first_child_count.nonempty;
 
   jf_tree_cmp u_second_cmp (
-      .sp_mode(tree_sp_mode),
+      .sp_mode(sp_mode_q),
       .a_key  (child_head[KEY_LSB+:JF_KEY_W]),
       .a_clamp(JF_CLAMP_NONE),
       .b_key  (root_second_entry[KEY_LSB+:JF_KEY_W]),
@@ -652,7 +783,7 @@ module jf_tree (
   // the root re-sort after a pop
   assign second_child_cmp = child_head_valid && (!root_second_valid || child_lt_second);
 
-  assign tree_first_valid = g_ff[0].vld[0];
+  assign tree_first_valid = g_ff[0].head_vld[0];
   assign tree_first_entry = root_first;
   assign tree_first_young = young_q;
   assign tree_second_valid = (young_q ? second_child_q : second_child_cmp) ? child_head_valid :
@@ -665,7 +796,7 @@ module jf_tree (
   assign tree_op_ready = ready_q;
 
   // ==========================================================================
-  // Young entry, hazard and count
+  // Young entry and count
   // ==========================================================================
 
   // The inserted entry lands at root position 0
@@ -675,24 +806,18 @@ module jf_tree (
   assign second_child_next = is_push ? (g_ff[0].full && g_ff[0].light_slot[0]) :
       (child_mode || (!root_second && second_child_cmp));
 
-  // The next pop would need a first-RAM-level head that this op is still
-  // changing, so one cycle is skipped.
-  assign hazard = op_fire && (is_push ?
-      (g_ff[FF-1].push_here && g_ff[FF-1].full && g_ff[FF-1].push_hazard) :
-      (g_ff[FF-1].moved && g_ff[FF-1].head_hazard));
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q          <= 1'b0;
-      bubble_q         <= 1'b0;
+      sp_mode_q        <= 1'b0;
       young_q          <= 1'b0;
       second_child_q   <= 1'b0;
       count_q          <= 16'd0;
       empty_q          <= 1'b1;
       tree_dbg_bubbles <= 32'd0;
     end else begin
-      ready_q        <= !hazard;
-      bubble_q       <= hazard;
+      ready_q        <= 1'b1;
+      sp_mode_q      <= tree_sp_mode;
       young_q        <= young_next;
       second_child_q <= second_child_next;
       if (op_fire && is_push) begin
@@ -702,7 +827,7 @@ module jf_tree (
         count_q <= count_q - 16'd1;
         empty_q <= (count_q == 16'd1);
       end
-      if (bubble_q) begin
+      if (tree_op_valid && !ready_q) begin
         tree_dbg_bubbles <= tree_dbg_bubbles + 32'd1;
       end
     end

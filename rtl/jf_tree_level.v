@@ -17,6 +17,7 @@ module jf_tree_level #(
     iss_entry,
     iss_par,
     iss_clamp,
+    iss_read,
     nxt_kind,
     nxt_node,
     nxt_pcnt,
@@ -31,7 +32,20 @@ module jf_tree_level #(
     hrd_heads,
     head_wr,
     head_node,
-    head_entry
+    head_entry,
+    ahead_refill,
+    ahead_refill_lt,
+    ahead_x_lt_refill,
+    la_kind,
+    la_node,
+    la_head_tag,
+    la_par,
+    la_valid,
+    la_refill_valid,
+    la_node_entry,
+    la_entry,
+    la_clamp,
+    la_row_head
 );
 
   `include "jf_params.vh"
@@ -82,6 +96,7 @@ module jf_tree_level #(
   input  wire [        EW-1:0] iss_entry;
   input  wire                  iss_par;
   input  wire [JF_CLAMP_W-1:0] iss_clamp;
+  input  wire                  iss_read;
   output reg  [   JF_OP_W-1:0] nxt_kind;
   output wire [       CAW-1:0] nxt_node;
   output reg  [     CNT_W-1:0] nxt_pcnt;
@@ -97,6 +112,19 @@ module jf_tree_level #(
   output wire                  head_wr;
   output wire [        AW-1:0] head_node;
   output wire [        EW-1:0] head_entry;
+  input  wire [        EW-1:0] ahead_refill;
+  input  wire [         W-1:0] ahead_refill_lt;
+  input  wire                  ahead_x_lt_refill;
+  output wire [   JF_OP_W-1:0] la_kind;
+  output wire [        AW-1:0] la_node;
+  output wire [        TW-1:0] la_head_tag;
+  output wire                  la_par;
+  output wire [         W-1:0] la_valid;
+  output wire                  la_refill_valid;
+  output wire [      W*EW-1:0] la_node_entry;
+  output wire [        EW-1:0] la_entry;
+  output wire [JF_CLAMP_W-1:0] la_clamp;
+  output wire [        EW-1:0] la_row_head;
   // verilog_format: on
 
   // ==========================================================================
@@ -153,7 +181,7 @@ module jf_tree_level #(
       .wr_en  (wr_valid),
       .wr_addr(wr_node),
       .wr_data(wr_data),
-      .rd_en  (iss_kind != JF_OP_NONE),
+      .rd_en  (iss_read),
       .rd_addr(iss_node),
       .rd_data(ram_node)
   );
@@ -162,7 +190,7 @@ module jf_tree_level #(
   // before it was written during the read, so both are forwarded.
   assign node_word = byp_new_q ? wr_data : (byp_old_q ? wr2_data : ram_node);
 
-  assign hrq_en    = !LEAF && ((iss_kind == JF_OP_POP) || (iss_kind == JF_OP_REPLACE));
+  assign hrq_en    = !LEAF && iss_read;
   assign hrq_row   = iss_node;
 
   // ==========================================================================
@@ -204,7 +232,9 @@ module jf_tree_level #(
   wire [TW-1:0] light_child;
 
   assign head_tag     = tag[TW-1:0];
-  assign refill       = child_heads[head_tag*EW+:EW];
+  // The child's head comes from the array, or from the level below when
+  // that level is changing it in this same cycle.
+  assign refill       = ahead_refill;
   assign refill_valid = !LEAF && (cnt[head_tag*CNT_W+:CNT_W] != {CNT_W{1'b0}});
 
   genvar i;
@@ -217,24 +247,13 @@ module jf_tree_level #(
           .b_key  (ent[i*EW+KEY_LSB+:JF_KEY_W]),
           .a_lt_b (x_lt[i])
       );
-
-      jf_tree_cmp u_refill_cmp (
-          .sp_mode(sp_mode),
-          .a_key  (refill[KEY_LSB+:JF_KEY_W]),
-          .a_clamp(JF_CLAMP_NONE),
-          .b_key  (ent[i*EW+KEY_LSB+:JF_KEY_W]),
-          .a_lt_b (refill_lt[i])
-      );
     end
   endgenerate
 
-  jf_tree_cmp u_x_refill_cmp (
-      .sp_mode(sp_mode),
-      .a_key  (st_entry[KEY_LSB+:JF_KEY_W]),
-      .a_clamp(st_clamp),
-      .b_key  (refill[KEY_LSB+:JF_KEY_W]),
-      .a_lt_b (x_lt_refill)
-  );
+  // Refill compares come from the forwarding logic, which has them ready
+  // for every head the refill may turn out to be.
+  assign refill_lt   = ahead_refill_lt;
+  assign x_lt_refill = ahead_x_lt_refill;
 
   jf_tree_argmin #(
       .WAYS (W),
@@ -448,9 +467,26 @@ module jf_tree_level #(
     end
   endgenerate
 
+  // ==========================================================================
+  // Lookahead taps
+  // ==========================================================================
+
+  assign la_kind         = st_kind;
+  assign la_node         = st_node;
+  assign la_head_tag     = head_tag;
+  assign la_par          = st_par;
+  assign la_valid        = vld;
+  assign la_refill_valid = refill_valid;
+  assign la_node_entry   = ent;
+  assign la_entry        = st_entry;
+  assign la_clamp        = st_clamp;
+
   generate
-    if (LEAF) begin : g_leaf_unused
+    if (LEAF) begin : g_leaf_row
       wire [W*EW-1:0] child_unused = child_heads;
+      assign la_row_head = {EW{1'b0}};
+    end else begin : g_inner_row
+      assign la_row_head = child_heads[head_tag*EW+:EW];
     end
   endgenerate
 

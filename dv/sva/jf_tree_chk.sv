@@ -136,9 +136,9 @@ module jf_tree_chk (
                        tree_op_entry
                    ))));
 
-  bubble_follows_op :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   started_q && !tree_op_ready |-> $past(op_fire));
+  // The tree takes an op in every cycle after the first one out of reset
+  ready_every_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> tree_op_ready);
 
   count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -456,11 +456,15 @@ module jf_tree_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
                        st_active && (st_kind != JF_OP_PUSH) |-> heads_match);
 
-      // The hazard rule keeps a refill away from a head computed this cycle
-      refill_not_in_flight :
+      wire [EW-1:0] refill = jf_tree.g_ram[r].u_level.refill;
+      wire          linked = g_ram[r+1].st_active && (g_ram[r+1].st_node == {st_node, head_tag});
+
+      // A refill is the child's head as the level below leaves it this cycle
+      refill_current :
       assert property (@(posedge clk) disable iff (!rst_n)
                        st_active && (st_kind != JF_OP_PUSH) && refill_valid |->
-                       !(g_ram[r+1].st_active && (g_ram[r+1].st_node == {st_node, head_tag})));
+                       refill == (linked ? g_ram[r+1].ent_new[EW-1:0] :
+                                  g_ram[r+1].shadow_head[{st_node, head_tag}]));
     end
   end
 
@@ -474,15 +478,19 @@ module jf_tree_chk (
       jf_tree.g_ff[FF-1].refill_valid;
   wire [X_AW-1:0] ff_refill_node = {jf_tree.g_ff[FF-1].hp_idx, jf_tree.g_ff[FF-1].hp_next};
 
-  mirror_not_in_flight :
+  wire            ff_refill_linked = g_ram[0].st_active && (g_ram[0].st_node == ff_refill_node);
+
+  // The forwarded head agrees with the first RAM level's own update
+  ahead_first_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ff_refill_used |->
-                   !(g_ram[0].st_active && (g_ram[0].st_node == ff_refill_node)));
+                   g_ram[0].st_active && g_ram[0].vld_new[0] |->
+                   jf_tree.ahead_first == g_ram[0].ent_new[EW-1:0]);
 
   mirror_current :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ff_refill_used |->
-                   jf_tree.g_ff[FF-1].refill == g_ram[0].shadow_head[ff_refill_node]);
+                   jf_tree.g_ff[FF-1].refill == (ff_refill_linked ? g_ram[0].ent_new[EW-1:0] :
+                                                g_ram[0].shadow_head[ff_refill_node]));
 
 endmodule
 
