@@ -152,8 +152,8 @@ module jf_deq (
   wire signed [SUM_W-1:0] credit_ext = {{(SUM_W - JF_CREDIT_W) {1'b0}}, mac_credit_count};
   wire signed [SUM_W-1:0] debit_ext = {{(SUM_W - JF_UNITS_W) {1'b0}}, pop_units_q};
 
-  // The cap compare and both results are formed side by side, so one add
-  // sits between the balance register and the grant.
+  // The cap compare and the candidate balances are formed side by side, so
+  // one adder stands between the inputs and the next balance.
   wire signed [SUM_W-1:0] over_limit = balance_ext + credit_ext - limit_ext;
   wire signed [SUM_W-1:0] capped_next = limit_ext - debit_ext;
   wire signed [SUM_W-1:0] credited_next = balance_ext + credit_ext - debit_ext;
@@ -186,18 +186,46 @@ module jf_deq (
   // Grant
   // ==========================================================================
 
-  reg  grant_q;
+  reg grant_q;
 
   // The grant registered here covers the next cycle. A pop decided then is
   // written two cycles later, behind the pop deciding now, so room is kept
   // for both.
   wire room_next = (fifo_level_next + {{JF_DEQ_FIFO_AW{1'b0}}, aft_pop_valid}) <= ROOM_LEVEL;
 
+  // The pop deciding now is charged against the grant before its debit
+  // lands, so at most one descriptor is ever granted beyond the credits.
+  // Each candidate balance is summed again with the pop's units, entered as
+  // the inverted len[13:6] and a carry-in, so a single carry-save sum and
+  // one adder stand between the inputs and the grant.
+  wire signed [SUM_W-1:0] minus_len = ~{{(SUM_W - JF_LEN_W + 6) {1'b0}}, pop_len[JF_LEN_W-1:6]};
+  wire signed [SUM_W-1:0] len_carry = {{(SUM_W - 1) {1'b0}}, ~|pop_len[5:0]};
+
+  wire signed [SUM_W-1:0] capped_after = limit_ext - debit_ext + minus_len + len_carry;
+  wire signed [SUM_W-1:0] credited_after =
+      balance_ext + credit_ext - debit_ext + minus_len + len_carry;
+  wire signed [SUM_W-1:0] uncredited_after = balance_ext - debit_ext + minus_len + len_carry;
+
+  reg signed [SUM_W-1:0] balance_after;
+  always @(*) begin
+    if (regs_credit_load) begin
+      balance_after = limit_ext + minus_len + len_carry;
+    end else if (!credit_add) begin
+      balance_after = uncredited_after;
+    end else if (over_limit > 0) begin
+      balance_after = capped_after;
+    end else begin
+      balance_after = credited_after;
+    end
+  end
+
+  wire credit_left = aft_pop_valid ? (balance_after > 0) : (balance_next > 0);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_q <= 1'b0;
     end else begin
-      grant_q <= ports_open_q && (balance_next > 0) && room_next;
+      grant_q <= ports_open_q && credit_left && room_next;
     end
   end
 
