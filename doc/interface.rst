@@ -176,7 +176,8 @@ descriptor, its units, is debited at most 2 cycles after the pop decision.
 Because the debit trails the grant, the balance can fall below zero, and it
 never falls below -768. A stale pop (section 9) sends nothing and debits
 nothing. A write to CREDIT_LIMIT sets both the limit and the balance, and
-should be made while the block is drained.
+should be made while the block is drained. In a cycle with a return and a
+debit, the cap applies to the balance plus the return, before the debit.
 
 5 Scheduling
 ============
@@ -442,7 +443,7 @@ Offset Name          Type Reset        Content
 0x008  CONTROL       RW   0            bit 0 DRAIN
 0x00C  POLICY        RW   0            2:0 policy: HOST 0, SP 1, WFQ 2, EDF 3, SRPT 4
 0x010  QUEUE_COUNT   RW   16384        14:0 number of queues in use
-0x014  CREDIT_LIMIT  RW   1024         19:0 credit limit, section 4.2
+0x014  CREDIT_LIMIT  RW   1024         19:0 credit limit, 1 to 524,287, section 4.2
 0x018  CREDIT_BAL    RO   1024         19:0 credit balance, two's complement
 0x01C  WFQ_SHIFT     RW   0            3:0 shift of the WFQ product
 0x020  WINDOW_BASE   RO   0            15:0 smallest key in the tree (0 when empty), bit 16 not empty
