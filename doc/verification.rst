@@ -214,8 +214,8 @@ QUEUE_COUNT of the small build  reset value and ceiling of 8
 Global write effect             the cycle after ``s_axil_bvalid`` first rises
 Waiting head arrival            certainly waiting from two cycles after its
                                 commit
-Credit debit                    zero to two cycles after the pop, with the
-                                return capped before or after the debit
+Credit debit                    any of zero to two cycles after the pop,
+                                whichever matches the block throughout
 CNT_POPS and QPOPS              transfers on the dequeue stream in
                                 ``reg_pop_counters``, anything from transfers
                                 to pop decisions elsewhere
@@ -482,7 +482,7 @@ one subtree
 latency on an idle port, cycles            16          11        latency_idle
 largest latency over all top-level tests   none        34,374    every test
 SP priority inversions, fidelity workload  0           0         fidelity_sp
-EDF miss rate above ideal EDF, points      0.5         1.6       fidelity_edf
+EDF miss rate above ideal EDF, points      0.5         1.5       fidelity_edf
 longest run of WFQ queue A against B       3           1         sr2_wfq_alternate
 walk of 1,988 entries at 0.999 pops per    none        1,999     dr08_walker_progress
 cycle, cycles
@@ -492,7 +492,7 @@ cycles
 
 The decision rates hold for each of the five policies, which ``make test``
 prints on separate lines. A rate of 0.995 or more over the measured window
-counts as one pop per cycle. The EDF figure is 10.9 percent for the block
+counts as one pop per cycle. The EDF figure is 10.8 percent for the block
 against 9.3 percent for the ideal wire, so it misses its target (section 7).
 The largest latency comes from ``corner_all_queues``, where 32,768
 descriptors wait behind a held dequeue stream.
@@ -514,7 +514,7 @@ sr5_sp_subtree_rate             0.572 pops per cycle with 8 class-0 queues      
                                 under one subtree
 reg_pop_counters                CNT_POPS and QPOPS count pop decisions, not      open
                                 beats sent on the dequeue stream
-fidelity_edf                    miss rate 1.6 points above ideal EDF             open
+fidelity_edf                    miss rate 1.5 points above ideal EDF             open
 corner_push_replace_full        bound assertion ``child_heads_current`` of       open
                                 the tree checker fails
 =============================== ================================================ ======

@@ -1090,14 +1090,11 @@ void Model::check_invariants(uint32_t q) {
 void Model::credit_reset(uint32_t limit) {
   credit_variants_.clear();
   for (int delay = 0; delay <= 2; delay++) {
-    for (int order = 0; order < 2; order++) {
-      CreditVariant v;
-      v.balance         = int64_t(limit);
-      v.delay           = delay;
-      v.cap_after_debit = order == 1;
-      v.ok              = true;
-      credit_variants_.push_back(v);
-    }
+    CreditVariant v;
+    v.balance = int64_t(limit);
+    v.delay   = delay;
+    v.ok      = true;
+    credit_variants_.push_back(v);
   }
   debit_history_.assign(3, 0);
   credit_failed_ = false;
@@ -1115,8 +1112,7 @@ void Model::credit_step() {
     if (v.history.size() > HISTORY_DEPTH) v.history.pop_front();
     if (pop_now_ && v.balance <= 0) v.ok = false;
     int64_t debit = debit_history_[v.delay];
-    if (v.cap_after_debit) v.balance = std::min<int64_t>(v.balance + returned - debit, credit_limit_);
-    else v.balance = std::min<int64_t>(v.balance + returned, credit_limit_) - debit;
+    v.balance     = std::min<int64_t>(v.balance + returned, credit_limit_) - debit;
     if (v.balance < CREDIT_FLOOR) v.ok = false;
     any_ok = any_ok || v.ok;
   }

@@ -317,10 +317,10 @@ struct ExpectedBeat {
   bool     seen_valid  = false;
 };
 
+// One debit timing that the rules allow
 struct CreditVariant {
   int64_t  balance;
   int      delay;
-  bool     cap_after_debit;
   bool     ok;
   std::deque<int64_t> history;
 };
