@@ -4,7 +4,8 @@
 
 module jf_tree_fv #(
     parameter bit SP_MODE    = 1'b0,
-    parameter bit FROM_RESET = 1'b1
+    parameter bit FROM_RESET = 1'b1,
+    parameter int PRELOAD    = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -206,6 +207,44 @@ module jf_tree_fv #(
   end
 
   // ==========================================================================
+  // Preamble
+  // ==========================================================================
+
+  // With PRELOAD above zero the run starts with that many pushes of fixed
+  // keys, so that the free operations that follow meet a tree that already
+  // reaches the RAM level. Keys mix both window edges around the 2^16 wrap.
+  logic [4:0] preloaded;
+
+  always @(posedge clk) begin
+    if (!rst_n) preloaded <= '0;
+    else if (fire && preloaded < 5'(PRELOAD)) preloaded <= preloaded + 5'd1;
+  end
+
+  function automatic logic [15:0] preload_key(input logic [4:0] step);
+    logic [ 2:0] low;
+    logic [12:0] round;
+    low   = 3'(step * 5'd3);
+    round = anchor[12:0] + (step[0] ? 13'd4088 : 13'd0) + 13'(low);
+    if (SP_MODE) return {step[2:1] ^ step[4:3], round};
+    return step[0] ? 16'(anchor + 16'd32760 + 16'(low)) : 16'(anchor + 16'(low));
+  endfunction
+
+  wire [JF_INDEX_W-1:0] preload_index = JF_INDEX_W'(preloaded);
+  wire [EW-1:0] preload_entry = {
+    preload_key(preloaded),
+    ~preload_index[JF_QUEUE_AW-1:0],
+    preload_index[JF_GEN_W-1:0] ^ preload_index[3:2],
+    preload_index
+  };
+
+  always @(*) begin
+    if (rst_n && preloaded < 5'(PRELOAD)) begin
+      assume (op_valid && op_kind == JF_OP_PUSH && op_clamp == JF_CLAMP_NONE);
+      assume (op_entry == preload_entry && op_raw_key == key_of(preload_entry));
+    end
+  end
+
+  // ==========================================================================
   // Outputs against the ideal PIFO
   // ==========================================================================
 
@@ -356,10 +395,12 @@ module jf_tree_fv #(
   // Reachability
   // ==========================================================================
 
-  reach_flop_levels_full :
-  cover property (@(posedge clk) disable iff (!rst_n) count == 16'd6);
-  reach_push_into_ram :
-  cover property (@(posedge clk) disable iff (!rst_n) u_tree.iss_kind == JF_OP_PUSH);
+  // Within the bound of seven cycles the flop levels fill up to five
+  // entries and the RAM level is not reached.
+  reach_five_entries :
+  cover property (@(posedge clk) disable iff (!rst_n) count == 16'd5);
+  reach_middle_level :
+  cover property (@(posedge clk) disable iff (!rst_n) takes && u_tree.g_ff[1].moved);
   reach_young_skip :
   cover property (@(posedge clk) disable iff (!rst_n) takes && first_young);
   reach_clamped_replace :

@@ -792,6 +792,43 @@ static void near_full_stream(TreeBench &bench, uint64_t seed, int cycles) {
   report(bench, "near_full", seed, start);
 }
 
+// Every op meets the entry inserted one cycle before it: a push or replace
+// of a new minimum or of a key next to it, then a pop or replace that must
+// skip it. Occupancy steps through the flop-level and RAM-level boundaries.
+static void young_stream(TreeBench &bench, uint64_t seed, bool sp_mode, int cycles) {
+  const char *name = sp_mode ? "sp_young" : "young";
+  bench.start(name, seed, sp_mode);
+  const uint64_t start = bench.now();
+  Random &random       = bench.random();
+  static const int targets[] = {2, 3, 6, 7, 8, 14, 20, 21, 84, 85, 86, 340, 1000, kCapacity - 1, kCapacity};
+  bench.set_clamp_mix({0.05, 0.05});
+  if (sp_mode) bench.set_classes(0, 2);
+
+  int target = 2;
+  for (int i = 0; i < cycles && bench.ok(); i++) {
+    if (i % 2000 == 0) {
+      target = std::min(targets[random.below(sizeof targets / sizeof targets[0])], kCapacity);
+      bench.set_near_span(random.chance(0.5) ? 0 : 3);
+      bench.fill(target, KeyStyle::kMixed);
+    }
+    const bool second = (i % 2) == 1;
+    const KeyStyle style = random.chance(0.5) ? KeyStyle::kNewMin : KeyStyle::kNearMin;
+    Offer offer;
+    if (!second && bench.can_push() && (static_cast<int>(bench.size()) < target || !bench.can_pop())) {
+      offer = bench.push_offer(style);
+    } else if (bench.can_pop()) {
+      const uint64_t draw = random.below(3);
+      offer = draw == 0 ? bench.pop_offer() : bench.replace_offer(draw == 1 ? style : KeyStyle::kAboveMax);
+      if (!second && bench.can_push() && random.chance(0.5)) offer = bench.push_offer(style);
+    } else if (bench.can_push()) {
+      offer = bench.push_offer(style);
+    }
+    bench.cycle(offer.kind != kOpNone ? &offer : nullptr);
+  }
+  bench.drain();
+  report(bench, name, seed, start);
+}
+
 // Minima coming up one path. The tree is filled with keys of a high band
 // and then takes pairs of a push and a pop, the push carrying a key just
 // above the last one but below the band. Once the push follows the hole that
@@ -898,6 +935,8 @@ int main(int argc, char **argv) {
   fill_drain_stream(bench, "fill_mixed",      seed_base + 9, false, KeyStyle::kMixed);
   near_full_stream(bench,               seed_base + 10, 200000);
   same_path_stream(bench,               seed_base + 11, 4000,   &push_pop_rate);
+  young_stream(bench,                   seed_base + 17, false, 200000);
+  young_stream(bench,                   seed_base + 18, true,  100000);
   random_stream(bench, "sp_random",     seed_base + 12, true,  200000, 0.0,  0.5, 0,    nullptr);
   random_stream(bench, "sp_random",     seed_base + 13, true,  200000, 0.0,  0.5, 0,    nullptr);
   random_stream(bench, "sp_reset",      seed_base + 14, true,  100000, 0.1,  0.5, 2500, nullptr);
