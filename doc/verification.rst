@@ -323,10 +323,10 @@ The six cases of the second review have the tests below.
                                        reads PENDING until the walk ends
 === =========================== ====== =========================================
 
-4.4 Registers and reset
------------------------
+4.4 Registers, reset and enqueue flow
+-------------------------------------
 
-The register and reset tests are listed below.
+The register, reset and enqueue flow tests are listed below.
 
 =========================== ====== =============================================
 Test                        Build  Point
@@ -356,6 +356,9 @@ reg_concurrent              small  reads and writes issued in the same cycle
 reset_first_cycle           both   three resets with requests held on every
                                    port through initialization
 reset_mid_traffic           small  eight resets at random points of traffic
+enq_reject_flow             small  beats to a disabled queue and to a full
+                                   queue, mixed with others, keep at least
+                                   0.95 beats per cycle
 =========================== ====== =============================================
 
 4.5 Random regressions

@@ -431,6 +431,29 @@ JF_TEST(dr12_wfq_idle_return) {
   expect(h, distance <= 3 * 4096, "a WFQ queue returning from idle waited behind the others");
 }
 
+// Beats to a disabled queue and to a full queue never stall the stream
+JF_TEST(enq_reject_flow) {
+  h.reset();
+  disable_queue(h, 1);
+  h.qwrite(2, REG_QCAP, 0);
+  uint64_t accepted = 0;
+  uint64_t start    = h.cycle;
+  for (int i = 0; i < 900; i++) {
+    uint32_t q = uint32_t(i % 3) + 1;
+    h.send(q == 3 ? 3 : q, 64);
+    while (h.enq_waiting() > 2) {
+      h.tick();
+      if (h.enq_fired_now) accepted++;
+    }
+  }
+  double rate = double(accepted) / double(h.cycle - start);
+  h.settle();
+  char line[128];
+  snprintf(line, sizeof(line), "enqueue_rate pattern=rejects_mixed beats_per_cycle=%.3f", rate);
+  h.metric(line);
+  expect(h, rate >= 0.95, "beats to a disabled or full queue slowed the enqueue stream");
+}
+
 // Free entries plus queued descriptors account for the whole store
 JF_TEST(dr13_free_accounting) {
   h.reset();
