@@ -833,9 +833,9 @@ static void young_stream(TreeBench &bench, uint64_t seed, bool sp_mode, int cycl
 // and then takes pairs of a push and a pop, the push carrying a key just
 // above the last one but below the band. Once the push follows the hole that
 // the pop left under the minimum, both ops of every pair run down one path
-// into the RAM levels, and the plan predicts one bubble per op. The stream
-// reaches that state by popping twice between attempts, and recognizes it
-// by the bubbles, so the rate is measured only once it holds.
+// into the RAM levels. Attempts pop once to three times to move the holes,
+// and the state is recognized by bubbles, so the rate is measured once it
+// holds.
 static void same_path_stream(TreeBench &bench, uint64_t seed, int pairs, Totals *rate) {
   bench.start("same_path", seed, false);
   const uint64_t start = bench.now();
@@ -880,8 +880,10 @@ static void same_path_stream(TreeBench &bench, uint64_t seed, int pairs, Totals 
     for (int i = 0; i < 8; i++) run_pair(stalls);
     found = stalls >= 8;
   }
-  std::printf("  same_path: %s after %d attempts\n", found ? "one-path state reached" : "one-path state NOT reached",
-              attempt);
+  // The state shows only through bubbles, so a tree that never stalls leaves
+  // it unconfirmed and the rate is measured after the last attempt.
+  std::printf("  same_path: %s after %d attempts\n",
+              found ? "one-path state recognized by its bubbles" : "no bubble, one-path state not confirmed", attempt);
 
   const uint64_t offered  = bench.offered();
   const uint64_t accepted = bench.accepted();
