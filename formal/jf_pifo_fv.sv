@@ -159,7 +159,7 @@ module jf_pifo_fv (
       .held_entry(held_entry)
   );
 
-  wire ram_idle = u_dut.u_tree.g_ram[0].u_level.st_kind == JF_OP_NONE;
+  wire ram_idle = u_dut.u_tree.g_ram[0].u_level.stage_kind == JF_OP_NONE;
 
   // One entry per queue and generation, every key within half the window
   // above the base

@@ -3,9 +3,8 @@
 // ============================================================================
 
 module jf_tree_fv #(
-    parameter bit SP_MODE    = 1'b0,
-    parameter bit FROM_RESET = 1'b1,
-    parameter int PRELOAD    = 0
+    parameter bit SP_MODE = 1'b0,
+    parameter int PRELOAD = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -180,12 +179,11 @@ module jf_tree_fv #(
                                         (key_offset[14:3] == 12'h000 || key_offset[14:3] == 12'hFFF);
   wire        key_at_low    = SP_MODE ? (round_offset == 13'd0) : (key_offset == 16'd0);
   wire        key_at_high   = SP_MODE ? (round_offset == 13'd4095) : (key_offset == 16'd32767);
-  wire        raw_matches   = SP_MODE ? (op_raw_key == key_of(op_entry)) : (op_raw_key == key_of(op_entry));
+  wire        raw_matches   = op_raw_key == key_of(op_entry);
   wire        raw_class     = !SP_MODE || (op_raw_key[15:13] == op_entry[KEY_LSB+13+:3]);
 
   always @(*) begin
-    if (FROM_RESET && init) assume (!rst_n);
-    if (!FROM_RESET) assume (rst_n);
+    if (init) assume (!rst_n);
     if (op_valid) begin
       assume (op_kind != JF_OP_NONE);
       if (op_kind == JF_OP_PUSH) assume (live_count < 5'(JF_TREE_ENTRIES));
@@ -345,7 +343,7 @@ module jf_tree_fv #(
   );
 
   // The RAM level is compared only while no wave is being computed in it.
-  wire ram_idle = u_tree.g_ram[0].u_level.st_kind == JF_OP_NONE;
+  wire ram_idle = u_tree.g_ram[0].u_level.stage_kind == JF_OP_NONE;
 
   // Every held entry is live in the ideal PIFO, once
   logic       held_live;
@@ -405,49 +403,5 @@ module jf_tree_fv #(
   cover property (@(posedge clk) disable iff (!rst_n) takes && first_young);
   reach_clamped_replace :
   cover property (@(posedge clk) disable iff (!rst_n) takes && puts && op_clamp == JF_CLAMP_LOW);
-
-  // ==========================================================================
-  // Start from any legal idle state
-  // ==========================================================================
-
-  // Without a reset the run starts from any state that satisfies the
-  // invariants with no wave in the RAM level and no young entry, which
-  // reaches full trees and RAM-level hazards within a short bound.
-  wire [2:0] root_count0 = u_tree.g_ff[0].g_node[0].node_q[CNT_OFF+:ROOT_CW];
-  wire [2:0] root_count1 = u_tree.g_ff[0].g_node[0].node_q[CNT_OFF+ROOT_CW+:ROOT_CW];
-  wire [1:0] mid0_count0 = u_tree.g_ff[1].g_node[0].node_q[CNT_OFF+:MID_CW];
-  wire [1:0] mid0_count1 = u_tree.g_ff[1].g_node[0].node_q[CNT_OFF+MID_CW+:MID_CW];
-  wire [1:0] mid1_count0 = u_tree.g_ff[1].g_node[1].node_q[CNT_OFF+:MID_CW];
-  wire [1:0] mid1_count1 = u_tree.g_ff[1].g_node[1].node_q[CNT_OFF+MID_CW+:MID_CW];
-
-  logic        live_keys_legal;
-  logic [15:0] live_offset;
-  always_comb begin
-    live_keys_legal = 1'b1;
-    for (int i = 0; i < INDICES; i++) begin
-      live_offset = SP_MODE ? 16'(13'(stored_key[i][12:0] - anchor[12:0])) : 16'(stored_key[i] - anchor);
-      if (live[i] && !(live_offset <= 16'd7 || (live_offset >= (SP_MODE ? 16'd4088 : 16'd32760) &&
-                                               live_offset <= (SP_MODE ? 16'd4095 : 16'd32767))))
-        live_keys_legal = 1'b0;
-    end
-  end
-
-  always @(*) begin
-    if (!FROM_RESET && init) begin
-      assume (u_tree.g_ram[0].u_level.st_kind == JF_OP_NONE);
-      assume (!u_tree.g_ram[0].u_level.wr_valid);
-      assume (!u_tree.g_ram[0].u_level.byp_new_q && !u_tree.g_ram[0].u_level.byp_old_q);
-      assume (u_tree.ready_q && !u_tree.young_q);
-      assume (u_tree.count_q == 16'(live_count) && u_tree.empty_q == (live_count == 0));
-      assume (u_tree.g_ff[0].g_node[0].light_q == (root_count1 < root_count0));
-      assume (u_tree.g_ff[1].g_node[0].light_q == (mid0_count1 < mid0_count0));
-      assume (u_tree.g_ff[1].g_node[1].light_q == (mid1_count1 < mid1_count0));
-      assume (ff_sorted && ff_tags && ff_counts && ff_heap);
-      assume (ram_sorted && ram_counts && ram_heap && ram_mirror);
-      assume (held_live && held_unique && held_total == live_count);
-      assume (!young_valid && (anchor == 16'hFFF8 || anchor == 16'h3FFC));
-      assume (live_keys_legal);
-    end
-  end
 
 endmodule

@@ -89,6 +89,7 @@ module jf_tree_inv_chk (
   logic [    W-1:0] below_valid;
   logic [   EW-1:0] level1_entry [W][W];
   logic [    W-1:0] level1_valid [W];
+  logic [CHILD_CW-1:0] level1_count [W][W];
   logic [     15:0] root_total;
 
   always_comb begin
@@ -102,7 +103,10 @@ module jf_tree_inv_chk (
     end
     for (int n = 0; n < W; n++) begin
       level1_valid[n] = child_nodes[n*CHILD_W+VLD_OFF+:W];
-      for (int s = 0; s < W; s++) level1_entry[n][s] = child_nodes[n*CHILD_W+s*EW+:EW];
+      for (int s = 0; s < W; s++) begin
+        level1_entry[n][s] = child_nodes[n*CHILD_W+s*EW+:EW];
+        level1_count[n][s] = child_nodes[n*CHILD_W+CNT_OFF+s*CHILD_CW+:CHILD_CW];
+      end
     end
 
     // Entries of the node that heads the subtree of root entry 0; counters
@@ -153,6 +157,56 @@ module jf_tree_inv_chk (
 
   count_matches_root :
   assert property (@(posedge clk) disable iff (!rst_n) tree_count == root_total);
+
+  // ==========================================================================
+  // Sorted nodes, counters and heap order of the two top levels
+  // ==========================================================================
+
+  // Counters are kept per child node. A level-1 node under a zero counter is
+  // empty whatever it holds.
+  logic sorted_ok;
+  logic counters_ok;
+  logic heap_ok;
+  logic [15:0] below_total;
+
+  always_comb begin
+    sorted_ok   = 1'b1;
+    counters_ok = 1'b1;
+    heap_ok     = 1'b1;
+    for (int s = 1; s < W; s++) begin
+      if (root_valid[s] && !root_valid[s-1]) sorted_ok = 1'b0;
+      if (root_valid[s] && key_lt(root_entry[s][KEY_LSB+:16], root_entry[s-1][KEY_LSB+:16], tree_sp_mode))
+        sorted_ok = 1'b0;
+    end
+    for (int n = 0; n < W; n++) begin
+      below_total = '0;
+      for (int s = 0; s < W; s++) begin
+        below_total = below_total + 16'(level1_valid[n][s]) + 16'(level1_count[n][s]);
+        if (root_count[n] != '0 && s > 0 && level1_valid[n][s] &&
+            (!level1_valid[n][s-1] ||
+             key_lt(level1_entry[n][s][KEY_LSB+:16], level1_entry[n][s-1][KEY_LSB+:16], tree_sp_mode)))
+          sorted_ok = 1'b0;
+      end
+      if (root_count[n] != '0 && 16'(root_count[n]) != below_total) counters_ok = 1'b0;
+    end
+    for (int s = 0; s < W; s++) begin
+      if (!root_valid[s] && root_count[root_tag[s]] != '0) counters_ok = 1'b0;
+      for (int c = 0; c < W; c++) begin
+        if (root_valid[s] && root_count[root_tag[s]] != '0 && level1_valid[root_tag[s]][c] &&
+            key_lt(level1_entry[root_tag[s]][c][KEY_LSB+:16], root_entry[s][KEY_LSB+:16], tree_sp_mode))
+          heap_ok = 1'b0;
+      end
+    end
+  end
+
+  top_nodes_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) sorted_ok);
+
+  root_counters_match :
+  assert property (@(posedge clk) disable iff (!rst_n) counters_ok);
+
+  top_heap_order :
+  assert property (@(posedge clk) disable iff (!rst_n) heap_ok);
 
   // ==========================================================================
   // Key span of the two top levels
