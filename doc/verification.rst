@@ -547,10 +547,11 @@ seeds of ``make test``, merges the data files with ``verilator_coverage`` and
 prints the figures per file, per unit and in total. The target fails when the
 lines or the branches fall below 90 percent, when a cover point of section 5
 is not reached, when a run fails, crashes or leaves no data file (unless the
-test is listed as a known failure), or when a report line cannot be read. Its rules, report script and exclusion list are
-kept in ``dv/coverage/``. The per-file data, the uncovered points and the
-annotated sources are written to ``build/coverage/report/``. With ``JOBS=2``
-the target takes about ten minutes, most of it in the builds.
+test is listed as a known failure), or when a report line cannot be read. Its
+rules, report script and exclusion list are kept in ``dv/coverage/``. The
+per-file data, the uncovered points and the annotated sources are written to
+``build/coverage/report/``. With ``JOBS=2`` the target takes about ten
+minutes, most of it in the builds.
 
 9.1 Runs
 --------
