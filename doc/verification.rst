@@ -581,7 +581,8 @@ A module bound to the top of every coverage build
 of the model run. It clears the counts at the first reset, because the logic
 runs on random register values before it and would count code that no reset
 state reaches. The queue manager testbench never calls ``final()``, so its
-data is written every 500 cycles instead.
+data is written every 500 cycles instead, and up to 500 cycles at the end of
+each of its seeds go uncounted.
 
 Points are merged across instances, parameter sets and builds, so code counts
 as covered when any testbench reaches it. A line is a source line to which the
