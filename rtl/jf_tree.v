@@ -50,14 +50,14 @@ module jf_tree (
   // ==========================================================================
 
   // verilog_format: off
-  localparam integer W        = JF_TREE_WAYS;
-  localparam integer TW       = JF_TREE_TAG_W;
-  localparam integer LEVELS   = JF_TREE_LEVELS;
-  localparam integer FF       = JF_TREE_FF_LEVELS;
-  localparam integer EW       = JF_ENTRY_W;
-  localparam integer KEY_LSB  = JF_ENTRY_KEY_LSB;
-  localparam integer X_AW     = FF * TW;
-  localparam integer X_NODES  = 1 << X_AW;
+  localparam integer W               = JF_TREE_WAYS;
+  localparam integer TW              = JF_TREE_TAG_W;
+  localparam integer LEVELS          = JF_TREE_LEVELS;
+  localparam integer FF              = JF_TREE_FF_LEVELS;
+  localparam integer EW              = JF_ENTRY_W;
+  localparam integer KEY_LSB         = JF_ENTRY_KEY_LSB;
+  localparam integer FIRST_RAM_AW    = FF * TW;
+  localparam integer FIRST_RAM_NODES = 1 << FIRST_RAM_AW;
   // verilog_format: on
 
   localparam [W-1:0] FIRST_SLOT = {{(W - 1) {1'b0}}, 1'b1};
@@ -143,11 +143,11 @@ module jf_tree (
   // Flip-flop levels
   // ==========================================================================
 
-  wire [X_NODES*EW-1:0] mirror;
-  wire [        EW-1:0] ahead_first;
-  wire [         W-1:0] ahead_first_lt;
-  wire                  ahead_x_lt_first;
-  wire                  ahead_link;
+  wire [FIRST_RAM_NODES*EW-1:0] mirror;
+  wire [                EW-1:0] ahead_first;
+  wire [                 W-1:0] ahead_first_lt;
+  wire                          ahead_x_lt_first;
+  wire                          ahead_link;
 
   genvar k;
   genvar n;
@@ -170,7 +170,7 @@ module jf_tree (
 
       wire [NODES*NODE_W-1:0] nodes;
       wire [    NODES*TW-1:0] lights;
-      wire [    NODES*TW-1:0] head_tags;
+      wire [    NODES*TW-1:0] slot0_tags;
 
       // ------------------------------------------------------------------------
       // Paths
@@ -178,61 +178,61 @@ module jf_tree (
 
       // Both paths are selected from registers, so the op kind only picks
       // between finished results late in the cycle.
-      wire [          AW-1:0] hp_idx;
-      wire [          AW-1:0] pp_idx;
-      wire [          AW-1:0] path_idx;
-      wire [          TW-1:0] hp_next;
-      wire [          TW-1:0] pp_next;
-      wire [      NODE_W-1:0] head_node;
-      wire [      NODE_W-1:0] push_node;
-      wire [        W*EW-1:0] head_ent;
-      wire [           W-1:0] head_vld;
-      wire [        W*TW-1:0] head_tag;
-      wire [        W*CW-1:0] head_cnt;
-      wire [        W*EW-1:0] push_ent;
-      wire [           W-1:0] push_vld;
-      wire [        W*TW-1:0] push_tag;
-      wire [        W*CW-1:0] push_cnt;
+      wire [          AW-1:0] head_path;
+      wire [          AW-1:0] push_path;
+      wire [          AW-1:0] path_node;
+      wire [          TW-1:0] head_child;
+      wire [          TW-1:0] push_child;
+      wire [      NODE_W-1:0] head_path_node;
+      wire [      NODE_W-1:0] push_path_node;
+      wire [        W*EW-1:0] head_entries;
+      wire [           W-1:0] head_valid;
+      wire [        W*TW-1:0] head_slot_tag;
+      wire [        W*CW-1:0] head_count;
+      wire [        W*EW-1:0] push_entries;
+      wire [           W-1:0] push_valid;
+      wire [        W*TW-1:0] push_slot_tag;
+      wire [        W*CW-1:0] push_count;
 
       if (k == 0) begin : g_root_path
-        assign hp_idx    = 1'b0;
-        assign pp_idx    = 1'b0;
-        assign path_idx  = 1'b0;
-        assign head_node = nodes;
-        assign push_node = nodes;
-        assign hp_next   = root_second ? head_tag[TW+:TW] : head_tag[TW-1:0];
-        assign pp_next   = lights;
-        wire [2+TW-1:0] root_unused = {hp_idx, pp_idx, head_tags};
+        assign head_path      = 1'b0;
+        assign push_path      = 1'b0;
+        assign path_node      = 1'b0;
+        assign head_path_node = nodes;
+        assign push_path_node = nodes;
+        assign head_child     = root_second ? head_slot_tag[TW+:TW] : head_slot_tag[TW-1:0];
+        assign push_child     = lights;
+        wire [2+TW-1:0] root_unused = {head_path, push_path, slot0_tags};
       end else begin : g_inner_path
         if (k == 1) begin : g_second
-          assign hp_idx = g_ff[0].hp_next;
-          assign pp_idx = g_ff[0].pp_next;
+          assign head_path = g_ff[0].head_child;
+          assign push_path = g_ff[0].push_child;
         end else begin : g_deeper
-          assign hp_idx = {g_ff[k-1].hp_idx, g_ff[k-1].hp_next};
-          assign pp_idx = {g_ff[k-1].pp_idx, g_ff[k-1].pp_next};
+          assign head_path = {g_ff[k-1].head_path, g_ff[k-1].head_child};
+          assign push_path = {g_ff[k-1].push_path, g_ff[k-1].push_child};
         end
-        assign path_idx  = is_push ? pp_idx : hp_idx;
-        assign head_node = nodes[hp_idx*NODE_W+:NODE_W];
-        assign push_node = nodes[pp_idx*NODE_W+:NODE_W];
-        assign hp_next   = head_tags[hp_idx*TW+:TW];
-        assign pp_next   = lights[pp_idx*TW+:TW];
+        assign path_node      = is_push ? push_path : head_path;
+        assign head_path_node = nodes[head_path*NODE_W+:NODE_W];
+        assign push_path_node = nodes[push_path*NODE_W+:NODE_W];
+        assign head_child     = slot0_tags[head_path*TW+:TW];
+        assign push_child     = lights[push_path*TW+:TW];
       end
 
-      assign head_ent = head_node[W*EW-1:0];
-      assign head_vld = head_node[VLD_OFF+:W];
-      assign head_tag = head_node[TAG_OFF+:W*TW];
-      assign head_cnt = head_node[CNT_OFF+:W*CW];
-      assign push_ent = push_node[W*EW-1:0];
-      assign push_vld = push_node[VLD_OFF+:W];
-      assign push_tag = push_node[TAG_OFF+:W*TW];
-      assign push_cnt = push_node[CNT_OFF+:W*CW];
+      assign head_entries  = head_path_node[W*EW-1:0];
+      assign head_valid    = head_path_node[VLD_OFF+:W];
+      assign head_slot_tag = head_path_node[TAG_OFF+:W*TW];
+      assign head_count    = head_path_node[CNT_OFF+:W*CW];
+      assign push_entries  = push_path_node[W*EW-1:0];
+      assign push_valid    = push_path_node[VLD_OFF+:W];
+      assign push_slot_tag = push_path_node[TAG_OFF+:W*TW];
+      assign push_count    = push_path_node[CNT_OFF+:W*CW];
 
       // Keys of the last flip-flop level, for the forwarded-head compares
       if (k == FF - 1) begin : g_last_keys
         wire [W*JF_KEY_W-1:0] head_key;
 
         for (i = 0; i < W; i = i + 1) begin : g_key
-          assign head_key[i*JF_KEY_W+:JF_KEY_W] = head_ent[i*EW+KEY_LSB+:JF_KEY_W];
+          assign head_key[i*JF_KEY_W+:JF_KEY_W] = head_entries[i*EW+KEY_LSB+:JF_KEY_W];
         end
       end
 
@@ -249,10 +249,10 @@ module jf_tree (
       wire [EW-1:0] below_head;
       wire [ W-1:0] below_lt;
 
-      assign refill_valid = (head_cnt[hp_next*CW+:CW] != {CW{1'b0}});
+      assign refill_valid = (head_count[head_child*CW+:CW] != {CW{1'b0}});
 
       if (k < FF - 1) begin : g_refill_ff
-        assign below_head  = g_ff[k+1].head_ent[EW-1:0];
+        assign below_head  = g_ff[k+1].head_entries[EW-1:0];
         assign refill      = below_head;
         assign refill_lt   = below_lt;
         assign x_lt_refill = g_ff[k+1].head_x_lt[0];
@@ -261,7 +261,7 @@ module jf_tree (
 
         // The mirror is stale for a node that the first RAM level is
         // changing now, and the forwarded head with its compares replaces it.
-        assign below_head  = mirror[{hp_idx, hp_next}*EW+:EW];
+        assign below_head  = mirror[{head_path, head_child}*EW+:EW];
         assign refill      = ahead_link ? ahead_first : below_head;
         assign refill_lt   = ahead_link ? ahead_first_lt : below_lt;
         assign x_lt_refill = ahead_link ? ahead_x_lt_first : x_lt_mirror;
@@ -280,7 +280,7 @@ module jf_tree (
             .sp_mode(sp_mode_q),
             .a_key  (tree_op_raw_key),
             .a_clamp(tree_op_clamp),
-            .b_key  (head_ent[i*EW+KEY_LSB+:JF_KEY_W]),
+            .b_key  (head_entries[i*EW+KEY_LSB+:JF_KEY_W]),
             .a_lt_b (head_x_lt[i])
         );
 
@@ -288,7 +288,7 @@ module jf_tree (
             .sp_mode(sp_mode_q),
             .a_key  (tree_op_raw_key),
             .a_clamp(tree_op_clamp),
-            .b_key  (push_ent[i*EW+KEY_LSB+:JF_KEY_W]),
+            .b_key  (push_entries[i*EW+KEY_LSB+:JF_KEY_W]),
             .a_lt_b (push_x_lt[i])
         );
 
@@ -296,7 +296,7 @@ module jf_tree (
             .sp_mode(sp_mode_q),
             .a_key  (below_head[KEY_LSB+:JF_KEY_W]),
             .a_clamp(JF_CLAMP_NONE),
-            .b_key  (head_ent[i*EW+KEY_LSB+:JF_KEY_W]),
+            .b_key  (head_entries[i*EW+KEY_LSB+:JF_KEY_W]),
             .a_lt_b (below_lt[i])
         );
       end
@@ -320,15 +320,15 @@ module jf_tree (
       always @* begin
         light_entry = {EW{1'b0}};
         for (s = 0; s < W; s = s + 1) begin
-          light_slot[s] = (push_tag[s*TW+:TW] == pp_next);
+          light_slot[s] = (push_slot_tag[s*TW+:TW] == push_child);
           if (light_slot[s]) begin
-            light_entry = light_entry | push_ent[s*EW+:EW];
+            light_entry = light_entry | push_entries[s*EW+:EW];
           end
-          first_free[s] = !push_vld[s] && ((s == 0) || push_vld[(s+W-1)%W]);
+          first_free[s] = !push_valid[s] && ((s == 0) || push_valid[(s+W-1)%W]);
         end
       end
 
-      assign full         = &push_vld;
+      assign full         = &push_valid;
       assign light_x_lt   = |(push_x_lt & light_slot);
       assign carry_parent = parent_in || light_x_lt;
 
@@ -353,8 +353,8 @@ module jf_tree (
       wire         pop_moved;
       wire [W-1:0] hole_slot;
 
-      assign down      = refill_valid && (is_pop || !x_lt_refill);
-      assign moved     = hole && !young_before && down;
+      assign down = refill_valid && (is_pop || !x_lt_refill);
+      assign moved = hole && !young_before && down;
 
       // Pop holes follow the counters alone, which keeps compares off the
       // counter update
@@ -379,73 +379,73 @@ module jf_tree (
       // Update
       // ------------------------------------------------------------------------
 
-      reg  [     W-1:0] rm;
-      reg  [    EW-1:0] ins_entry;
-      reg               ins_valid;
-      reg               ins_front;
-      reg  [     W-1:0] ins_after;
-      reg  [     W-1:0] cnt_inc;
-      reg  [     W-1:0] cnt_dec;
-      reg  [  W*CW-1:0] cnt_new;
-      wire [  W*EW-1:0] ent_in;
-      wire [     W-1:0] vld_in;
-      wire [  W*TW-1:0] tag_in;
-      wire [  W*CW-1:0] cnt_in;
-      wire [  W*EW-1:0] ent_new;
-      wire [     W-1:0] vld_new;
-      wire [  W*TW-1:0] tag_new;
-      wire              ins_first;
+      reg  [     W-1:0] remove_slot;
+      reg  [    EW-1:0] insert_entry;
+      reg               insert_valid;
+      reg               insert_front;
+      reg  [     W-1:0] insert_after;
+      reg  [     W-1:0] count_inc;
+      reg  [     W-1:0] count_dec;
+      reg  [  W*CW-1:0] new_count;
+      wire [  W*EW-1:0] update_entry;
+      wire [     W-1:0] update_valid;
+      wire [  W*TW-1:0] update_tag;
+      wire [  W*CW-1:0] update_count;
+      wire [  W*EW-1:0] new_entry;
+      wire [     W-1:0] new_valid;
+      wire [  W*TW-1:0] new_tag;
+      wire              insert_first;
       wire [     W-1:0] light_win_unused;
       wire [    TW-1:0] light_new;
       wire [NODE_W-1:0] node_new;
 
-      assign ent_in = is_push ? push_ent : head_ent;
-      assign vld_in = is_push ? push_vld : head_vld;
-      assign tag_in = is_push ? push_tag : head_tag;
-      assign cnt_in = is_push ? push_cnt : head_cnt;
+      assign update_entry = is_push ? push_entries : head_entries;
+      assign update_valid = is_push ? push_valid : head_valid;
+      assign update_tag   = is_push ? push_slot_tag : head_slot_tag;
+      assign update_count = is_push ? push_count : head_count;
 
       always @* begin
-        rm        = {W{1'b0}};
-        ins_entry = tree_op_entry;
-        ins_valid = 1'b1;
-        ins_front = 1'b0;
-        ins_after = ~head_x_lt;
-        cnt_inc   = {W{1'b0}};
-        cnt_dec   = {W{1'b0}};
+        remove_slot  = {W{1'b0}};
+        insert_entry = tree_op_entry;
+        insert_valid = 1'b1;
+        insert_front = 1'b0;
+        insert_after = ~head_x_lt;
+        count_inc    = {W{1'b0}};
+        count_dec    = {W{1'b0}};
 
         if (is_push) begin
-          ins_entry = push_entry;
-          ins_front = parent_in;
-          ins_after = ~push_x_lt;
+          insert_entry = push_entry;
+          insert_front = parent_in;
+          insert_after = ~push_x_lt;
           if (push_here) begin
             if (!full) begin
-              rm = first_free;
+              remove_slot = first_free;
             end else begin
-              rm      = carry_parent ? light_slot : {W{1'b0}};
-              cnt_inc = FIRST_SLOT << pp_next;
+              remove_slot = carry_parent ? light_slot : {W{1'b0}};
+              count_inc   = FIRST_SLOT << push_child;
             end
           end
         end else begin
-          rm = hole ? hole_slot : {W{1'b0}};
+          remove_slot = hole ? hole_slot : {W{1'b0}};
           if (young_before) begin
-            ins_front = 1'b1;
+            insert_front = 1'b1;
             if (k == 1) begin
-              ins_entry = g_ff[0].head_ent[EW-1:0];
+              insert_entry = g_ff[0].head_entries[EW-1:0];
             end
           end else if (down) begin
-            ins_entry = refill;
-            ins_after = ~refill_lt;
+            insert_entry = refill;
+            insert_after = ~refill_lt;
           end else if (is_pop) begin
-            ins_valid = 1'b0;
+            insert_valid = 1'b0;
           end
           if (is_pop && refill_valid && (pop_hole || ((k == 0) && child_mode))) begin
-            cnt_dec = FIRST_SLOT << hp_next;
+            count_dec = FIRST_SLOT << head_child;
           end
         end
 
         for (s = 0; s < W; s = s + 1) begin
-          cnt_new[s*CW+:CW] = cnt_in[s*CW+:CW] + {{(CW - 1) {1'b0}}, cnt_inc[s]}
-              - {{(CW - 1) {1'b0}}, cnt_dec[s]};
+          new_count[s*CW+:CW] = update_count[s*CW+:CW] + {{(CW - 1) {1'b0}}, count_inc[s]}
+              - {{(CW - 1) {1'b0}}, count_dec[s]};
         end
       end
 
@@ -454,18 +454,18 @@ module jf_tree (
           .ENTRY_W(EW),
           .TAG_W  (TW)
       ) u_node (
-          .in_entry     (ent_in),
-          .in_valid     (vld_in),
-          .in_tag       (tag_in),
-          .remove       (rm),
-          .ins_entry    (ins_entry),
-          .ins_valid    (ins_valid),
-          .ins_front    (ins_front),
-          .ins_after    (ins_after),
-          .out_entry    (ent_new),
-          .out_valid    (vld_new),
-          .out_tag      (tag_new),
-          .out_ins_first(ins_first)
+          .in_entry        (update_entry),
+          .in_valid        (update_valid),
+          .in_tag          (update_tag),
+          .remove          (remove_slot),
+          .insert_entry    (insert_entry),
+          .insert_valid    (insert_valid),
+          .insert_front    (insert_front),
+          .insert_after    (insert_after),
+          .out_entry       (new_entry),
+          .out_valid       (new_valid),
+          .out_tag         (new_tag),
+          .out_insert_first(insert_first)
       );
 
       jf_tree_argmin #(
@@ -473,15 +473,15 @@ module jf_tree (
           .TAG_W(TW),
           .CNT_W(CW)
       ) u_argmin (
-          .count    (cnt_new),
+          .count    (new_count),
           .win      (light_win_unused),
           .win_index(light_new)
       );
 
-      assign node_new = {cnt_new, tag_new, vld_new, ent_new};
+      assign node_new = {new_count, new_tag, new_valid, new_entry};
 
       if (k != 0) begin : g_inner_first
-        wire inner_unused = ins_first;
+        wire inner_unused = insert_first;
       end
       if (k == FF - 1) begin : g_last_pop
         wire last_unused = pop_moved;
@@ -501,7 +501,7 @@ module jf_tree (
           if (!rst_n) begin
             node_q  <= NODE_RESET;
             light_q <= {TW{1'b0}};
-          end else if (op_fire && (path_idx == NODE_ID)) begin
+          end else if (op_fire && (path_node == NODE_ID)) begin
             node_q  <= node_new;
             light_q <= light_new;
           end
@@ -509,15 +509,15 @@ module jf_tree (
 
         assign nodes[n*NODE_W+:NODE_W] = node_q;
         assign lights[n*TW+:TW]        = light_q;
-        assign head_tags[n*TW+:TW]     = node_q[TAG_OFF+:TW];
+        assign slot0_tags[n*TW+:TW]    = node_q[TAG_OFF+:TW];
       end
 
       // Head below root entry 0, for the second entry
       if (k == 1) begin : g_first_child
-        wire [EW-1:0] head = nodes[g_ff[0].head_tag[TW-1:0]*NODE_W+:EW];
+        wire [EW-1:0] head = nodes[g_ff[0].head_slot_tag[TW-1:0]*NODE_W+:EW];
       end
       if (k == 0) begin : g_first_child_count
-        wire nonempty = (head_cnt[head_tag[TW-1:0]*CW+:CW] != {CW{1'b0}});
+        wire nonempty = (head_count[head_slot_tag[TW-1:0]*CW+:CW] != {CW{1'b0}});
       end
     end
   endgenerate
@@ -530,31 +530,31 @@ module jf_tree (
   localparam integer LAST_CW = count_width(FF - 1);
   // verilog_format: on
 
-  reg  [JF_OP_W-1:0] iss_kind;
-  wire [   X_AW-1:0] iss_node;
-  wire [LAST_CW-1:0] iss_pcnt;
-  wire [     EW-1:0] iss_entry;
-  wire               iss_par;
+  reg  [     JF_OP_W-1:0] issue_kind;
+  wire [FIRST_RAM_AW-1:0] issue_node;
+  wire [     LAST_CW-1:0] issue_count;
+  wire [          EW-1:0] issue_entry;
+  wire                    issue_parent;
 
   always @* begin
-    iss_kind = JF_OP_NONE;
+    issue_kind = JF_OP_NONE;
     if (op_fire) begin
       if (is_push) begin
         if (g_ff[FF-1].push_here && g_ff[FF-1].full) begin
-          iss_kind = JF_OP_PUSH;
+          issue_kind = JF_OP_PUSH;
         end
       end else if (g_ff[FF-1].moved) begin
-        iss_kind = tree_op_kind;
+        issue_kind = tree_op_kind;
       end
     end
   end
 
-  assign iss_node = is_push ? {g_ff[FF-1].pp_idx, g_ff[FF-1].pp_next} :
-      {g_ff[FF-1].hp_idx, g_ff[FF-1].hp_next};
-  assign iss_pcnt = is_push ? g_ff[FF-1].push_cnt[g_ff[FF-1].pp_next*LAST_CW+:LAST_CW] :
-      g_ff[FF-1].head_cnt[g_ff[FF-1].hp_next*LAST_CW+:LAST_CW];
-  assign iss_par = is_push && g_ff[FF-1].carry_parent;
-  assign iss_entry = iss_par ? g_ff[FF-1].light_entry : tree_op_entry;
+  assign issue_node = is_push ? {g_ff[FF-1].push_path, g_ff[FF-1].push_child} :
+      {g_ff[FF-1].head_path, g_ff[FF-1].head_child};
+  assign issue_count = is_push ? g_ff[FF-1].push_count[g_ff[FF-1].push_child*LAST_CW+:LAST_CW] :
+      g_ff[FF-1].head_count[g_ff[FF-1].head_child*LAST_CW+:LAST_CW];
+  assign issue_parent = is_push && g_ff[FF-1].carry_parent;
+  assign issue_entry = issue_parent ? g_ff[FF-1].light_entry : tree_op_entry;
 
   // ==========================================================================
   // RAM levels
@@ -562,144 +562,152 @@ module jf_tree (
 
   localparam integer RAM_LEVELS = LEVELS - FF;
 
-  wire [   RAM_LEVELS*JF_OP_W-1:0] la_kind;
-  wire [           RAM_LEVELS-1:0] la_par;
-  wire [         RAM_LEVELS*W-1:0] la_valid;
-  wire [           RAM_LEVELS-1:0] la_refill_valid;
-  wire [           RAM_LEVELS-1:0] la_link;
-  wire [      RAM_LEVELS*W*EW-1:0] la_node_entry;
-  wire [        RAM_LEVELS*EW-1:0] la_entry;
-  wire [RAM_LEVELS*JF_CLAMP_W-1:0] la_clamp;
-  wire [        RAM_LEVELS*EW-1:0] la_row_head;
-  wire [        RAM_LEVELS*EW-1:0] la_refill;
-  wire [         RAM_LEVELS*W-1:0] la_refill_lt;
-  wire [           RAM_LEVELS-1:0] la_x_lt_refill;
+  wire [   RAM_LEVELS*JF_OP_W-1:0] ahead_kind;
+  wire [           RAM_LEVELS-1:0] ahead_parent;
+  wire [         RAM_LEVELS*W-1:0] ahead_valid;
+  wire [           RAM_LEVELS-1:0] ahead_refill_valid;
+  wire [           RAM_LEVELS-1:0] ahead_link_level;
+  wire [      RAM_LEVELS*W*EW-1:0] ahead_node_entry;
+  wire [        RAM_LEVELS*EW-1:0] ahead_entry;
+  wire [RAM_LEVELS*JF_CLAMP_W-1:0] ahead_clamp;
+  wire [        RAM_LEVELS*EW-1:0] ahead_row_head;
+  wire [        RAM_LEVELS*EW-1:0] ahead_refill;
+  wire [         RAM_LEVELS*W-1:0] ahead_refill_lt;
+  wire [           RAM_LEVELS-1:0] ahead_x_lt_refill;
 
   genvar r;
   generate
     for (r = 0; r < RAM_LEVELS; r = r + 1) begin : g_ram
       // verilog_format: off
-      localparam integer LEVEL  = FF + r;
-      localparam integer AW     = LEVEL * TW;
-      localparam integer CW     = count_width(LEVEL);
-      localparam integer PCW    = count_width(LEVEL - 1);
+      localparam integer LEVEL = FF + r;
+      localparam integer AW    = LEVEL * TW;
+      localparam integer CW    = count_width(LEVEL);
+      localparam integer PCW   = count_width(LEVEL - 1);
       // verilog_format: on
 
-      wire [   JF_OP_W-1:0] nxt_kind;
-      wire [     AW+TW-1:0] nxt_node;
-      wire [        CW-1:0] nxt_pcnt;
-      wire [        EW-1:0] nxt_entry;
-      wire                  nxt_par;
-      wire [JF_CLAMP_W-1:0] nxt_clamp;
-      wire                  hrq_en;
-      wire [        AW-1:0] hrq_row;
+      wire [   JF_OP_W-1:0] next_kind;
+      wire [     AW+TW-1:0] next_node;
+      wire [        CW-1:0] next_count;
+      wire [        EW-1:0] next_entry;
+      wire                  next_parent;
+      wire [JF_CLAMP_W-1:0] next_clamp;
+      wire                  child_rd_en;
+      wire [        AW-1:0] child_rd_row;
       wire [      W*EW-1:0] child_heads;
-      wire                  hrd_en;
-      wire [     AW-TW-1:0] hrd_row;
-      wire [      W*EW-1:0] hrd_heads;
+      wire                  head_rd_en;
+      wire [     AW-TW-1:0] head_rd_row;
+      wire [      W*EW-1:0] head_rd_data;
       wire                  head_wr;
       wire [        AW-1:0] head_node;
       wire [        EW-1:0] head_entry;
-      wire [   JF_OP_W-1:0] st_kind;
-      wire [        AW-1:0] st_node;
-      wire [        TW-1:0] head_tag;
+      wire [   JF_OP_W-1:0] stage_kind;
+      wire [        AW-1:0] stage_node;
+      wire [        TW-1:0] head_slot_tag;
 
-      wire [   JF_OP_W-1:0] in_kind;
-      wire [        AW-1:0] in_node;
-      wire [       PCW-1:0] in_pcnt;
-      wire [        EW-1:0] in_entry;
-      wire                  in_par;
-      wire [JF_CLAMP_W-1:0] in_clamp;
-      wire                  in_read;
+      wire [   JF_OP_W-1:0] upper_kind;
+      wire [        AW-1:0] upper_node;
+      wire [       PCW-1:0] upper_count;
+      wire [        EW-1:0] upper_entry;
+      wire                  upper_parent;
+      wire [JF_CLAMP_W-1:0] upper_clamp;
+      wire                  upper_read;
 
       if (r == 0) begin : g_from_ff
-        assign in_kind  = iss_kind;
-        assign in_node  = iss_node;
-        assign in_pcnt  = iss_pcnt;
-        assign in_entry = iss_entry;
-        assign in_par   = iss_par;
-        assign in_clamp = tree_op_clamp;
-        assign in_read  = op_fire;
-        assign hrd_en   = 1'b0;
-        assign hrd_row  = {(AW - TW) {1'b0}};
+        assign upper_kind   = issue_kind;
+        assign upper_node   = issue_node;
+        assign upper_count  = issue_count;
+        assign upper_entry  = issue_entry;
+        assign upper_parent = issue_parent;
+        assign upper_clamp  = tree_op_clamp;
+        assign upper_read   = op_fire;
+        assign head_rd_en   = 1'b0;
+        assign head_rd_row  = {(AW - TW) {1'b0}};
       end else begin : g_from_ram
-        assign in_kind  = g_ram[r-1].nxt_kind;
-        assign in_node  = g_ram[r-1].nxt_node;
-        assign in_pcnt  = g_ram[r-1].nxt_pcnt;
-        assign in_entry = g_ram[r-1].nxt_entry;
-        assign in_par   = g_ram[r-1].nxt_par;
-        assign in_clamp = g_ram[r-1].nxt_clamp;
-        assign in_read  = (g_ram[r-1].st_kind != JF_OP_NONE);
-        assign hrd_en   = g_ram[r-1].hrq_en;
-        assign hrd_row  = g_ram[r-1].hrq_row;
+        assign upper_kind   = g_ram[r-1].next_kind;
+        assign upper_node   = g_ram[r-1].next_node;
+        assign upper_count  = g_ram[r-1].next_count;
+        assign upper_entry  = g_ram[r-1].next_entry;
+        assign upper_parent = g_ram[r-1].next_parent;
+        assign upper_clamp  = g_ram[r-1].next_clamp;
+        assign upper_read   = (g_ram[r-1].stage_kind != JF_OP_NONE);
+        assign head_rd_en   = g_ram[r-1].child_rd_en;
+        assign head_rd_row  = g_ram[r-1].child_rd_row;
       end
 
       // The level below works on this level's refill child in this cycle
       if (LEVEL < LEVELS - 1) begin : g_child
-        assign child_heads = g_ram[r+1].hrd_heads;
-        assign la_link[r]  = (g_ram[r+1].st_kind != JF_OP_NONE) &&
-            (g_ram[r+1].st_node == {st_node, head_tag});
+        assign child_heads = g_ram[r+1].head_rd_data;
+        assign ahead_link_level[r]  = (g_ram[r+1].stage_kind != JF_OP_NONE) &&
+            (g_ram[r+1].stage_node == {stage_node, head_slot_tag});
       end else begin : g_leaf
-        assign child_heads = {(W * EW) {1'b0}};
-        assign la_link[r]  = 1'b0;
+        assign child_heads         = {(W * EW) {1'b0}};
+        assign ahead_link_level[r] = 1'b0;
         wire [AW+2*TW+CW+EW+JF_OP_W+JF_CLAMP_W+AW+1:0] leaf_unused = {
-          nxt_kind, nxt_node, nxt_pcnt, nxt_entry, nxt_par, nxt_clamp, hrq_en, hrq_row, head_tag
+          next_kind,
+          next_node,
+          next_count,
+          next_entry,
+          next_parent,
+          next_clamp,
+          child_rd_en,
+          child_rd_row,
+          head_slot_tag
         };
       end
 
       if (r != 0) begin : g_no_mirror
         wire [AW+EW:0] head_unused = {head_wr, head_node, head_entry};
       end else begin : g_mirror_level
-        wire [W*EW-1:0] heads_unused = hrd_heads;
+        wire [W*EW-1:0] heads_unused = head_rd_data;
       end
 
       jf_tree_level #(
-          .LEVEL (LEVEL),
-          .CNT_W (CW),
-          .PCNT_W(PCW),
-          .HEADS (r != 0)
+          .LEVEL(LEVEL),
+          .CNT_W(CW),
+          .PARENT_CNT_W(PCW),
+          .HEADS(r != 0)
       ) u_level (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .sp_mode          (sp_mode_q),
-          .iss_kind         (in_kind),
-          .iss_node         (in_node),
-          .iss_pcnt         (in_pcnt),
-          .iss_entry        (in_entry),
-          .iss_par          (in_par),
-          .iss_clamp        (in_clamp),
-          .iss_read         (in_read),
-          .nxt_kind         (nxt_kind),
-          .nxt_node         (nxt_node),
-          .nxt_pcnt         (nxt_pcnt),
-          .nxt_entry        (nxt_entry),
-          .nxt_par          (nxt_par),
-          .nxt_clamp        (nxt_clamp),
-          .hrq_en           (hrq_en),
-          .hrq_row          (hrq_row),
-          .child_heads      (child_heads),
-          .hrd_en           (hrd_en),
-          .hrd_row          (hrd_row),
-          .hrd_heads        (hrd_heads),
-          .head_wr          (head_wr),
-          .head_node        (head_node),
-          .head_entry       (head_entry),
-          .ahead_refill     (la_refill[r*EW+:EW]),
-          .ahead_refill_lt  (la_refill_lt[r*W+:W]),
-          .ahead_x_lt_refill(la_x_lt_refill[r]),
-          .la_kind          (st_kind),
-          .la_node          (st_node),
-          .la_head_tag      (head_tag),
-          .la_par           (la_par[r]),
-          .la_valid         (la_valid[r*W+:W]),
-          .la_refill_valid  (la_refill_valid[r]),
-          .la_node_entry    (la_node_entry[r*W*EW+:W*EW]),
-          .la_entry         (la_entry[r*EW+:EW]),
-          .la_clamp         (la_clamp[r*JF_CLAMP_W+:JF_CLAMP_W]),
-          .la_row_head      (la_row_head[r*EW+:EW])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .sp_mode           (sp_mode_q),
+          .issue_kind        (upper_kind),
+          .issue_node        (upper_node),
+          .issue_count       (upper_count),
+          .issue_entry       (upper_entry),
+          .issue_parent      (upper_parent),
+          .issue_clamp       (upper_clamp),
+          .issue_read        (upper_read),
+          .next_kind         (next_kind),
+          .next_node         (next_node),
+          .next_count        (next_count),
+          .next_entry        (next_entry),
+          .next_parent       (next_parent),
+          .next_clamp        (next_clamp),
+          .child_rd_en       (child_rd_en),
+          .child_rd_row      (child_rd_row),
+          .child_heads       (child_heads),
+          .head_rd_en        (head_rd_en),
+          .head_rd_row       (head_rd_row),
+          .head_rd_data      (head_rd_data),
+          .head_wr           (head_wr),
+          .head_node         (head_node),
+          .head_entry        (head_entry),
+          .ahead_refill      (ahead_refill[r*EW+:EW]),
+          .ahead_refill_lt   (ahead_refill_lt[r*W+:W]),
+          .ahead_x_lt_refill (ahead_x_lt_refill[r]),
+          .ahead_kind        (stage_kind),
+          .ahead_node        (stage_node),
+          .ahead_head_tag    (head_slot_tag),
+          .ahead_parent      (ahead_parent[r]),
+          .ahead_valid       (ahead_valid[r*W+:W]),
+          .ahead_refill_valid(ahead_refill_valid[r]),
+          .ahead_node_entry  (ahead_node_entry[r*W*EW+:W*EW]),
+          .ahead_entry       (ahead_entry[r*EW+:EW]),
+          .ahead_clamp       (ahead_clamp[r*JF_CLAMP_W+:JF_CLAMP_W]),
+          .ahead_row_head    (ahead_row_head[r*EW+:EW])
       );
 
-      assign la_kind[r*JF_OP_W+:JF_OP_W] = st_kind;
+      assign ahead_kind[r*JF_OP_W+:JF_OP_W] = stage_kind;
     end
   endgenerate
 
@@ -707,21 +715,21 @@ module jf_tree (
       .LEVELS(RAM_LEVELS)
   ) u_ahead (
       .sp_mode        (sp_mode_q),
-      .kind           (la_kind),
-      .par            (la_par),
-      .node_valid     (la_valid),
-      .refill_valid   (la_refill_valid),
-      .link           (la_link),
-      .node_entry     (la_node_entry),
-      .entry          (la_entry),
-      .clamp          (la_clamp),
-      .row_head       (la_row_head),
+      .kind           (ahead_kind),
+      .par            (ahead_parent),
+      .node_valid     (ahead_valid),
+      .refill_valid   (ahead_refill_valid),
+      .link           (ahead_link_level),
+      .node_entry     (ahead_node_entry),
+      .entry          (ahead_entry),
+      .clamp          (ahead_clamp),
+      .row_head       (ahead_row_head),
       .ff_slot_key    (g_ff[FF-1].g_last_keys.head_key),
       .ff_key         (tree_op_raw_key),
       .ff_clamp       (tree_op_clamp),
-      .refill         (la_refill),
-      .refill_lt      (la_refill_lt),
-      .entry_lt_refill(la_x_lt_refill),
+      .refill         (ahead_refill),
+      .refill_lt      (ahead_refill_lt),
+      .entry_lt_refill(ahead_x_lt_refill),
       .first_head     (ahead_first),
       .first_lt       (ahead_first_lt),
       .ff_lt_first    (ahead_x_lt_first)
@@ -729,16 +737,16 @@ module jf_tree (
 
   // The first RAM level may be changing the head that the last flip-flop
   // level refills from, in which case its new head is taken instead.
-  assign ahead_link = (g_ram[0].st_kind != JF_OP_NONE) &&
-      (g_ram[0].st_node == {g_ff[FF-1].hp_idx, g_ff[FF-1].hp_next});
+  assign ahead_link = (g_ram[0].stage_kind != JF_OP_NONE) &&
+      (g_ram[0].stage_node == {g_ff[FF-1].head_path, g_ff[FF-1].head_child});
 
   // ==========================================================================
   // Head mirror of the first RAM level
   // ==========================================================================
 
   generate
-    for (n = 0; n < X_NODES; n = n + 1) begin : g_mirror
-      localparam [X_AW-1:0] NODE_ID = n;
+    for (n = 0; n < FIRST_RAM_NODES; n = n + 1) begin : g_mirror
+      localparam [FIRST_RAM_AW-1:0] NODE_ID = n;
 
       reg [EW-1:0] head_q;
 
@@ -765,9 +773,9 @@ module jf_tree (
   wire          child_head_valid;
   wire          child_lt_second;
 
-  assign root_first        = g_ff[0].head_ent[EW-1:0];
-  assign root_second_entry = g_ff[0].head_ent[EW+:EW];
-  assign root_second_valid = g_ff[0].head_vld[1];
+  assign root_first        = g_ff[0].head_entries[EW-1:0];
+  assign root_second_entry = g_ff[0].head_entries[EW+:EW];
+  assign root_second_valid = g_ff[0].head_valid[1];
   assign child_head        = g_ff[1].g_first_child.head;
   assign child_head_valid  = g_ff[0].g_first_child_count.nonempty;
 
@@ -783,7 +791,7 @@ module jf_tree (
   // the root re-sort after a pop
   assign second_child_cmp = child_head_valid && (!root_second_valid || child_lt_second);
 
-  assign tree_first_valid = g_ff[0].head_vld[0];
+  assign tree_first_valid = g_ff[0].head_valid[0];
   assign tree_first_entry = root_first;
   assign tree_first_young = young_q;
   assign tree_second_valid = (young_q ? second_child_q : second_child_cmp) ? child_head_valid :
@@ -800,7 +808,7 @@ module jf_tree (
   // ==========================================================================
 
   // The inserted entry lands at root position 0
-  assign young_next = op_fire && g_ff[0].ins_first &&
+  assign young_next = op_fire && g_ff[0].insert_first &&
       (is_push || (is_replace && (young_before || !g_ff[0].moved)));
 
   assign second_child_next = is_push ? (g_ff[0].full && g_ff[0].light_slot[0]) :

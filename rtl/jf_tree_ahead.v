@@ -30,35 +30,35 @@ module jf_tree_ahead #(
   `include "jf_defs.vh"
 
   // verilog_format: off
-  localparam integer W       = JF_TREE_WAYS;
-  localparam integer EW      = JF_ENTRY_W;
-  localparam integer KEY_LSB = JF_ENTRY_KEY_LSB;
-  localparam integer CANDS   = 4 * LEVELS;
-  localparam integer HEAD    = 0;
-  localparam integer NEXT    = 1;
-  localparam integer ENTRY   = 2;
-  localparam integer ROW     = 3;
+  localparam integer W          = JF_TREE_WAYS;
+  localparam integer EW         = JF_ENTRY_W;
+  localparam integer KEY_LSB    = JF_ENTRY_KEY_LSB;
+  localparam integer CANDIDATES = 4 * LEVELS;
+  localparam integer HEAD       = 0;
+  localparam integer NEXT       = 1;
+  localparam integer ENTRY      = 2;
+  localparam integer ROW        = 3;
   // verilog_format: on
 
   // verilog_format: off
   input  wire                         sp_mode;
-  input  wire [  LEVELS*JF_OP_W-1:0]  kind;
-  input  wire [          LEVELS-1:0]  par;
-  input  wire [        LEVELS*W-1:0]  node_valid;
-  input  wire [          LEVELS-1:0]  refill_valid;
-  input  wire [          LEVELS-1:0]  link;
-  input  wire [     LEVELS*W*EW-1:0]  node_entry;
-  input  wire [       LEVELS*EW-1:0]  entry;
+  input  wire [   LEVELS*JF_OP_W-1:0] kind;
+  input  wire [           LEVELS-1:0] par;
+  input  wire [         LEVELS*W-1:0] node_valid;
+  input  wire [           LEVELS-1:0] refill_valid;
+  input  wire [           LEVELS-1:0] link;
+  input  wire [      LEVELS*W*EW-1:0] node_entry;
+  input  wire [        LEVELS*EW-1:0] entry;
   input  wire [LEVELS*JF_CLAMP_W-1:0] clamp;
-  input  wire [       LEVELS*EW-1:0]  row_head;
-  input  wire [      W*JF_KEY_W-1:0]  ff_slot_key;
-  input  wire [        JF_KEY_W-1:0]  ff_key;
-  input  wire [      JF_CLAMP_W-1:0]  ff_clamp;
-  output reg  [       LEVELS*EW-1:0]  refill;
-  output reg  [        LEVELS*W-1:0]  refill_lt;
-  output reg  [          LEVELS-1:0]  entry_lt_refill;
-  output reg  [              EW-1:0]  first_head;
-  output reg  [               W-1:0]  first_lt;
+  input  wire [        LEVELS*EW-1:0] row_head;
+  input  wire [       W*JF_KEY_W-1:0] ff_slot_key;
+  input  wire [         JF_KEY_W-1:0] ff_key;
+  input  wire [       JF_CLAMP_W-1:0] ff_clamp;
+  output reg  [        LEVELS*EW-1:0] refill;
+  output reg  [         LEVELS*W-1:0] refill_lt;
+  output reg  [           LEVELS-1:0] entry_lt_refill;
+  output reg  [               EW-1:0] first_head;
+  output reg  [                W-1:0] first_lt;
   output reg                          ff_lt_first;
   // verilog_format: on
 
@@ -69,17 +69,17 @@ module jf_tree_ahead #(
   // Every head a level can take this cycle is one of four values at its own
   // level or below: entry 0, entry 1, the op's entry, or the head read from
   // the array.
-  wire [CANDS*EW-1:0] cand;
+  wire [CANDIDATES*EW-1:0] candidate;
 
   genvar l;
   genvar c;
   genvar s;
   generate
     for (l = 0; l < LEVELS; l = l + 1) begin : g_cand
-      assign cand[(4*l+HEAD)*EW+:EW]  = node_entry[(l*W+0)*EW+:EW];
-      assign cand[(4*l+NEXT)*EW+:EW]  = node_entry[(l*W+1)*EW+:EW];
-      assign cand[(4*l+ENTRY)*EW+:EW] = entry[l*EW+:EW];
-      assign cand[(4*l+ROW)*EW+:EW]   = row_head[l*EW+:EW];
+      assign candidate[(4*l+HEAD)*EW+:EW]  = node_entry[(l*W+0)*EW+:EW];
+      assign candidate[(4*l+NEXT)*EW+:EW]  = node_entry[(l*W+1)*EW+:EW];
+      assign candidate[(4*l+ENTRY)*EW+:EW] = entry[l*EW+:EW];
+      assign candidate[(4*l+ROW)*EW+:EW]   = row_head[l*EW+:EW];
 
       // Slots past entry 1 take part in compares only
       for (s = 2; s < W; s = s + 1) begin : g_key_only
@@ -94,12 +94,12 @@ module jf_tree_ahead #(
 
   // Each level compares every candidate it may be refilled from against its
   // own entries and op entry, so the refill choice only selects results.
-  wire [LEVELS*CANDS*W-1:0] cand_lt_slot;
-  wire [  LEVELS*CANDS-1:0] entry_lt_cand;
-  wire [        LEVELS-1:0] entry_lt_head;
-  wire [        LEVELS-1:0] entry_lt_next;
-  wire [       CANDS*W-1:0] cand_lt_ff;
-  wire [         CANDS-1:0] ff_lt_cand;
+  wire [LEVELS*CANDIDATES*W-1:0] candidate_lt_slot;
+  wire [  LEVELS*CANDIDATES-1:0] entry_lt_candidate;
+  wire [             LEVELS-1:0] entry_lt_head;
+  wire [             LEVELS-1:0] entry_lt_next;
+  wire [       CANDIDATES*W-1:0] candidate_lt_ff;
+  wire [         CANDIDATES-1:0] ff_lt_candidate;
 
   generate
     for (l = 0; l < LEVELS; l = l + 1) begin : g_cmp
@@ -107,7 +107,7 @@ module jf_tree_ahead #(
           .sp_mode(sp_mode),
           .a_key  (entry[l*EW+KEY_LSB+:JF_KEY_W]),
           .a_clamp(clamp[l*JF_CLAMP_W+:JF_CLAMP_W]),
-          .b_key  (cand[(4*l+HEAD)*EW+KEY_LSB+:JF_KEY_W]),
+          .b_key  (candidate[(4*l+HEAD)*EW+KEY_LSB+:JF_KEY_W]),
           .a_lt_b (entry_lt_head[l])
       );
 
@@ -115,55 +115,55 @@ module jf_tree_ahead #(
           .sp_mode(sp_mode),
           .a_key  (entry[l*EW+KEY_LSB+:JF_KEY_W]),
           .a_clamp(clamp[l*JF_CLAMP_W+:JF_CLAMP_W]),
-          .b_key  (cand[(4*l+NEXT)*EW+KEY_LSB+:JF_KEY_W]),
+          .b_key  (candidate[(4*l+NEXT)*EW+KEY_LSB+:JF_KEY_W]),
           .a_lt_b (entry_lt_next[l])
       );
 
-      for (c = 0; c < CANDS; c = c + 1) begin : g_deeper
+      for (c = 0; c < CANDIDATES; c = c + 1) begin : g_deeper
         if ((c == 4 * l + ROW) || (c >= 4 * (l + 1))) begin : g_pair
-          jf_tree_cmp u_entry_cand (
+          jf_tree_cmp u_entry_candidate (
               .sp_mode(sp_mode),
               .a_key  (entry[l*EW+KEY_LSB+:JF_KEY_W]),
               .a_clamp(clamp[l*JF_CLAMP_W+:JF_CLAMP_W]),
-              .b_key  (cand[c*EW+KEY_LSB+:JF_KEY_W]),
-              .a_lt_b (entry_lt_cand[l*CANDS+c])
+              .b_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
+              .a_lt_b (entry_lt_candidate[l*CANDIDATES+c])
           );
 
           // Slot 0 is the one being refilled and needs no order
-          assign cand_lt_slot[(l*CANDS+c)*W] = 1'b0;
+          assign candidate_lt_slot[(l*CANDIDATES+c)*W] = 1'b0;
           for (s = 1; s < W; s = s + 1) begin : g_slot
-            jf_tree_cmp u_cand_slot (
+            jf_tree_cmp u_candidate_slot (
                 .sp_mode(sp_mode),
-                .a_key  (cand[c*EW+KEY_LSB+:JF_KEY_W]),
+                .a_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
                 .a_clamp(JF_CLAMP_NONE),
                 .b_key  (node_entry[(l*W+s)*EW+KEY_LSB+:JF_KEY_W]),
-                .a_lt_b (cand_lt_slot[(l*CANDS+c)*W+s])
+                .a_lt_b (candidate_lt_slot[(l*CANDIDATES+c)*W+s])
             );
           end
         end else begin : g_none
-          assign cand_lt_slot[(l*CANDS+c)*W+:W] = {W{1'b0}};
-          assign entry_lt_cand[l*CANDS+c]       = 1'b0;
+          assign candidate_lt_slot[(l*CANDIDATES+c)*W+:W] = {W{1'b0}};
+          assign entry_lt_candidate[l*CANDIDATES+c]       = 1'b0;
         end
       end
     end
 
     // The last flip-flop level takes the first RAM level's new head
-    for (c = 0; c < CANDS; c = c + 1) begin : g_ff_cmp
-      jf_tree_cmp u_ff_cand (
+    for (c = 0; c < CANDIDATES; c = c + 1) begin : g_ff_cmp
+      jf_tree_cmp u_ff_candidate (
           .sp_mode(sp_mode),
           .a_key  (ff_key),
           .a_clamp(ff_clamp),
-          .b_key  (cand[c*EW+KEY_LSB+:JF_KEY_W]),
-          .a_lt_b (ff_lt_cand[c])
+          .b_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
+          .a_lt_b (ff_lt_candidate[c])
       );
 
       for (s = 0; s < W; s = s + 1) begin : g_slot
-        jf_tree_cmp u_cand_ff (
+        jf_tree_cmp u_candidate_ff (
             .sp_mode(sp_mode),
-            .a_key  (cand[c*EW+KEY_LSB+:JF_KEY_W]),
+            .a_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
             .a_clamp(JF_CLAMP_NONE),
             .b_key  (ff_slot_key[s*JF_KEY_W+:JF_KEY_W]),
-            .a_lt_b (cand_lt_ff[c*W+s])
+            .a_lt_b (candidate_lt_ff[c*W+s])
         );
       end
     end
@@ -173,38 +173,38 @@ module jf_tree_ahead #(
   // Selection, deepest level first
   // ==========================================================================
 
-  reg     [LEVELS*CANDS-1:0] refill_sel;
-  reg     [       CANDS-1:0] head_sel;
-  reg     [       CANDS-1:0] ins_sel;
-  reg                        refill_lt_next;
-  reg                        ins_lt_next;
-  reg                        down;
+  reg     [LEVELS*CANDIDATES-1:0] refill_select;
+  reg     [       CANDIDATES-1:0] head_select;
+  reg     [       CANDIDATES-1:0] insert_select;
+  reg                             refill_lt_next;
+  reg                             insert_lt_next;
+  reg                             down;
 
-  integer                    lv;
-  integer                    cd;
+  integer                         lv;
+  integer                         cd;
 
   always @* begin
-    head_sel        = {CANDS{1'b0}};
-    refill_sel      = {(LEVELS * CANDS) {1'b0}};
+    head_select     = {CANDIDATES{1'b0}};
+    refill_select   = {(LEVELS * CANDIDATES) {1'b0}};
     refill_lt       = {(LEVELS * W) {1'b0}};
     entry_lt_refill = {LEVELS{1'b0}};
 
     for (lv = LEVELS - 1; lv >= 0; lv = lv - 1) begin
-      down        = 1'b0;
-      ins_sel     = {CANDS{1'b0}};
-      ins_lt_next = 1'b0;
+      down           = 1'b0;
+      insert_select  = {CANDIDATES{1'b0}};
+      insert_lt_next = 1'b0;
 
       // Refill: the head the level below computes now, or the array's copy
       if (link[lv]) begin
-        refill_sel[lv*CANDS+:CANDS] = head_sel;
+        refill_select[lv*CANDIDATES+:CANDIDATES] = head_select;
       end else begin
-        refill_sel[lv*CANDS+:CANDS] = {{(CANDS - 1) {1'b0}}, 1'b1} << (4 * lv + ROW);
+        refill_select[lv*CANDIDATES+:CANDIDATES] = {{(CANDIDATES - 1) {1'b0}}, 1'b1} << (4 * lv + ROW);
       end
 
-      for (cd = 0; cd < CANDS; cd = cd + 1) begin
-        if (refill_sel[lv*CANDS+cd]) begin
-          refill_lt[lv*W+:W]  = refill_lt[lv*W+:W] | cand_lt_slot[(lv*CANDS+cd)*W+:W];
-          entry_lt_refill[lv] = entry_lt_refill[lv] | entry_lt_cand[lv*CANDS+cd];
+      for (cd = 0; cd < CANDIDATES; cd = cd + 1) begin
+        if (refill_select[lv*CANDIDATES+cd]) begin
+          refill_lt[lv*W+:W]  = refill_lt[lv*W+:W] | candidate_lt_slot[(lv*CANDIDATES+cd)*W+:W];
+          entry_lt_refill[lv] = entry_lt_refill[lv] | entry_lt_candidate[lv*CANDIDATES+cd];
         end
       end
       refill_lt_next = refill_lt[lv*W+1];
@@ -213,35 +213,35 @@ module jf_tree_ahead #(
       case (kind[lv*JF_OP_W+:JF_OP_W])
         JF_OP_PUSH: begin
           if (par[lv] || !node_valid[lv*W] || entry_lt_head[lv]) begin
-            head_sel = {{(CANDS - 1) {1'b0}}, 1'b1} << (4 * lv + ENTRY);
+            head_select = {{(CANDIDATES - 1) {1'b0}}, 1'b1} << (4 * lv + ENTRY);
           end else begin
-            head_sel = {{(CANDS - 1) {1'b0}}, 1'b1} << (4 * lv + HEAD);
+            head_select = {{(CANDIDATES - 1) {1'b0}}, 1'b1} << (4 * lv + HEAD);
           end
         end
         JF_OP_POP: begin
           if (refill_valid[lv] && (refill_lt_next || !node_valid[lv*W+1])) begin
-            head_sel = refill_sel[lv*CANDS+:CANDS];
+            head_select = refill_select[lv*CANDIDATES+:CANDIDATES];
           end else begin
-            head_sel = {{(CANDS - 1) {1'b0}}, 1'b1} << (4 * lv + NEXT);
+            head_select = {{(CANDIDATES - 1) {1'b0}}, 1'b1} << (4 * lv + NEXT);
           end
         end
         JF_OP_REPLACE: begin
           down = refill_valid[lv] && !entry_lt_refill[lv];
           if (down) begin
-            ins_sel     = refill_sel[lv*CANDS+:CANDS];
-            ins_lt_next = refill_lt_next;
+            insert_select  = refill_select[lv*CANDIDATES+:CANDIDATES];
+            insert_lt_next = refill_lt_next;
           end else begin
-            ins_sel     = {{(CANDS - 1) {1'b0}}, 1'b1} << (4 * lv + ENTRY);
-            ins_lt_next = entry_lt_next[lv];
+            insert_select  = {{(CANDIDATES - 1) {1'b0}}, 1'b1} << (4 * lv + ENTRY);
+            insert_lt_next = entry_lt_next[lv];
           end
-          if (ins_lt_next || !node_valid[lv*W+1]) begin
-            head_sel = ins_sel;
+          if (insert_lt_next || !node_valid[lv*W+1]) begin
+            head_select = insert_select;
           end else begin
-            head_sel = {{(CANDS - 1) {1'b0}}, 1'b1} << (4 * lv + NEXT);
+            head_select = {{(CANDIDATES - 1) {1'b0}}, 1'b1} << (4 * lv + NEXT);
           end
         end
         default: begin
-          head_sel = {CANDS{1'b0}};
+          head_select = {CANDIDATES{1'b0}};
         end
       endcase
     end
@@ -251,16 +251,16 @@ module jf_tree_ahead #(
     first_head  = {EW{1'b0}};
     first_lt    = {W{1'b0}};
     ff_lt_first = 1'b0;
-    for (cd = 0; cd < CANDS; cd = cd + 1) begin
+    for (cd = 0; cd < CANDIDATES; cd = cd + 1) begin
       for (lv = 0; lv < LEVELS; lv = lv + 1) begin
-        if (refill_sel[lv*CANDS+cd]) begin
-          refill[lv*EW+:EW] = refill[lv*EW+:EW] | cand[cd*EW+:EW];
+        if (refill_select[lv*CANDIDATES+cd]) begin
+          refill[lv*EW+:EW] = refill[lv*EW+:EW] | candidate[cd*EW+:EW];
         end
       end
-      if (head_sel[cd]) begin
-        first_head  = first_head | cand[cd*EW+:EW];
-        first_lt    = first_lt | cand_lt_ff[cd*W+:W];
-        ff_lt_first = ff_lt_first | ff_lt_cand[cd];
+      if (head_select[cd]) begin
+        first_head  = first_head | candidate[cd*EW+:EW];
+        first_lt    = first_lt | candidate_lt_ff[cd*W+:W];
+        ff_lt_first = ff_lt_first | ff_lt_candidate[cd];
       end
     end
   end

@@ -11,14 +11,14 @@ module jf_tree_node #(
     in_valid,
     in_tag,
     remove,
-    ins_entry,
-    ins_valid,
-    ins_front,
-    ins_after,
+    insert_entry,
+    insert_valid,
+    insert_front,
+    insert_after,
     out_entry,
     out_valid,
     out_tag,
-    out_ins_first
+    out_insert_first
 );
 
   // verilog_format: off
@@ -26,14 +26,14 @@ module jf_tree_node #(
   input  wire [        WAYS-1:0] in_valid;
   input  wire [  WAYS*TAG_W-1:0] in_tag;
   input  wire [        WAYS-1:0] remove;
-  input  wire [     ENTRY_W-1:0] ins_entry;
-  input  wire                    ins_valid;
-  input  wire                    ins_front;
-  input  wire [        WAYS-1:0] ins_after;
+  input  wire [     ENTRY_W-1:0] insert_entry;
+  input  wire                    insert_valid;
+  input  wire                    insert_front;
+  input  wire [        WAYS-1:0] insert_after;
   output reg  [WAYS*ENTRY_W-1:0] out_entry;
   output reg  [        WAYS-1:0] out_valid;
   output reg  [  WAYS*TAG_W-1:0] out_tag;
-  output reg                     out_ins_first;
+  output reg                     out_insert_first;
   // verilog_format: on
 
   // Remaining slots, padded with one spare at each end
@@ -44,7 +44,7 @@ module jf_tree_node #(
   reg     [            WAYS-1:0] slot_ahead;
   reg     [            WAYS-1:0] above_removed;
   reg                            removed_seen;
-  reg     [           TAG_W-1:0] ins_tag;
+  reg     [           TAG_W-1:0] insert_tag;
   reg                            this_ahead;
   reg                            prev_ahead;
 
@@ -52,11 +52,11 @@ module jf_tree_node #(
 
   always @* begin
     // Slot order against the new entry
-    ins_tag = {TAG_W{1'b0}};
+    insert_tag = {TAG_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
-      slot_ahead[i] = in_valid[i] && !ins_front && (!ins_valid || ins_after[i]);
+      slot_ahead[i] = in_valid[i] && !insert_front && (!insert_valid || insert_after[i]);
       if (remove[i]) begin
-        ins_tag = ins_tag | in_tag[i*TAG_W+:TAG_W];
+        insert_tag = insert_tag | in_tag[i*TAG_W+:TAG_W];
       end
     end
 
@@ -87,7 +87,7 @@ module jf_tree_node #(
     end
 
     // Drop the new entry in after the last slot that sorts ahead of it
-    out_ins_first = removed_seen && !rest_ahead[1];
+    out_insert_first = removed_seen && !rest_ahead[1];
     for (i = 0; i < WAYS; i = i + 1) begin
       prev_ahead = rest_ahead[i];
       this_ahead = rest_ahead[i+1];
@@ -100,9 +100,9 @@ module jf_tree_node #(
         out_valid[i]                  = rest_valid[i+1];
         out_tag[i*TAG_W+:TAG_W]       = rest_tag[(i+1)*TAG_W+:TAG_W];
       end else if (prev_ahead) begin
-        out_entry[i*ENTRY_W+:ENTRY_W] = ins_entry;
-        out_valid[i]                  = ins_valid;
-        out_tag[i*TAG_W+:TAG_W]       = ins_tag;
+        out_entry[i*ENTRY_W+:ENTRY_W] = insert_entry;
+        out_valid[i]                  = insert_valid;
+        out_tag[i*TAG_W+:TAG_W]       = insert_tag;
       end else begin
         out_entry[i*ENTRY_W+:ENTRY_W] = rest_entry[i*ENTRY_W+:ENTRY_W];
         out_valid[i]                  = rest_valid[i];

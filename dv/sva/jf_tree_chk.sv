@@ -224,7 +224,7 @@ module jf_tree_chk (
             if (k + 1 < FF) child_key = jf_tree.g_ff[(k+1<FF)?k+1:k].nodes[child*C_NODE_W+KEY_LSB+:JF_KEY_W];
             else child_key = jf_tree.mirror[child*EW+KEY_LSB+:JF_KEY_W];
             // The first RAM level catches up one cycle after the op
-            if ((k + 1 < FF) || !(g_ram[0].st_active && (int'(g_ram[0].st_node) == child)))
+            if ((k + 1 < FF) || !(g_ram[0].stage_active && (int'(g_ram[0].stage_node) == child)))
               if (key_lt(child_key, node[i*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode))
                 heap_ok = 1'b0;
           end
@@ -315,23 +315,23 @@ module jf_tree_chk (
     localparam int PARENT_W = TAG_OFF + W * TW;
     // verilog_format: on
 
-    wire [   JF_OP_W-1:0] st_kind = jf_tree.g_ram[r].u_level.st_kind;
-    wire                  st_active = (st_kind != JF_OP_NONE);
-    wire [        AW-1:0] st_node = jf_tree.g_ram[r].u_level.st_node;
-    wire [       PCW-1:0] st_pcnt = jf_tree.g_ram[r].u_level.st_pcnt;
-    wire [        EW-1:0] ent_head = jf_tree.g_ram[r].u_level.ent[EW-1:0];
-    wire [         W-1:0] vld = jf_tree.g_ram[r].u_level.vld;
-    wire [      W*CW-1:0] cnt = jf_tree.g_ram[r].u_level.cnt;
-    wire [      W*EW-1:0] ent_new = jf_tree.g_ram[r].u_level.ent_new;
-    wire [         W-1:0] vld_new = jf_tree.g_ram[r].u_level.vld_new;
-    wire [      W*TW-1:0] tag_new = jf_tree.g_ram[r].u_level.tag_new;
-    wire [      W*CW-1:0] cnt_new = jf_tree.g_ram[r].u_level.cnt_new;
+    wire [   JF_OP_W-1:0] stage_kind = jf_tree.g_ram[r].u_level.stage_kind;
+    wire                  stage_active = (stage_kind != JF_OP_NONE);
+    wire [        AW-1:0] stage_node = jf_tree.g_ram[r].u_level.stage_node;
+    wire [       PCW-1:0] stage_count = jf_tree.g_ram[r].u_level.stage_count;
+    wire [        EW-1:0] node_head = jf_tree.g_ram[r].u_level.slot_entry[EW-1:0];
+    wire [         W-1:0] slot_valid = jf_tree.g_ram[r].u_level.slot_valid;
+    wire [      W*CW-1:0] child_count = jf_tree.g_ram[r].u_level.child_count;
+    wire [      W*EW-1:0] new_entry = jf_tree.g_ram[r].u_level.new_entry;
+    wire [         W-1:0] new_valid = jf_tree.g_ram[r].u_level.new_valid;
+    wire [      W*TW-1:0] new_tag = jf_tree.g_ram[r].u_level.new_tag;
+    wire [      W*CW-1:0] new_count = jf_tree.g_ram[r].u_level.new_count;
 
     // Heads as last computed, kept here to check the arrays and bypasses
     logic [EW-1:0] shadow_head[NODES];
 
     always_ff @(posedge clk) begin
-      if (st_active) shadow_head[st_node] <= ent_new[EW-1:0];
+      if (stage_active) shadow_head[stage_node] <= new_entry[EW-1:0];
     end
 
     logic [JF_KEY_W-1:0] parent_key;
@@ -343,9 +343,9 @@ module jf_tree_chk (
         parent_key   = '0;
         parent_valid = 1'b0;
         for (int i = 0; i < W; i++) begin
-          if (ff_tag_a[FF-1][int'(st_node)>>TW][i] == st_node[TW-1:0]) begin
-            parent_key   = ff_ent_a[FF-1][int'(st_node)>>TW][i][KEY_LSB+:JF_KEY_W];
-            parent_valid = ff_vld_a[FF-1][int'(st_node)>>TW][i];
+          if (ff_tag_a[FF-1][int'(stage_node)>>TW][i] == stage_node[TW-1:0]) begin
+            parent_key   = ff_ent_a[FF-1][int'(stage_node)>>TW][i][KEY_LSB+:JF_KEY_W];
+            parent_valid = ff_vld_a[FF-1][int'(stage_node)>>TW][i];
           end
         end
       end
@@ -356,7 +356,7 @@ module jf_tree_chk (
         parent_key   = '0;
         parent_valid = 1'b0;
         for (int i = 0; i < W; i++) begin
-          if (parent_node[TAG_OFF+i*TW+:TW] == st_node[TW-1:0]) begin
+          if (parent_node[TAG_OFF+i*TW+:TW] == stage_node[TW-1:0]) begin
             parent_key   = parent_node[i*EW+KEY_LSB+:JF_KEY_W];
             parent_valid = parent_node[VLD_OFF+i];
           end
@@ -370,69 +370,69 @@ module jf_tree_chk (
     logic count_ok;
     logic parent_ok;
     logic head_read_ok;
-    int   occ_old;
-    int   occ_new;
+    int   occupancy_old;
+    int   occupancy_new;
     int   expect_new;
 
     always_comb begin
       logic [W-1:0] tag_seen;
-      occ_old    = 0;
-      occ_new    = 0;
+      occupancy_old    = 0;
+      occupancy_new    = 0;
       shape_ok   = 1'b1;
       order_ok   = 1'b1;
       tag_seen   = '0;
       for (int i = 0; i < W; i++) begin
-        occ_old += int'(vld[i]) + (LEAF ? 0 : int'(cnt[i*CW+:CW]));
-        occ_new += int'(vld_new[i]) + (LEAF ? 0 : int'(cnt_new[i*CW+:CW]));
-        tag_seen[tag_new[i*TW+:TW]] = 1'b1;
-        if (i > 0 && vld_new[i] && !vld_new[i-1]) shape_ok = 1'b0;
-        if (i > 0 && vld_new[i] &&
-            key_lt(ent_new[i*EW+KEY_LSB+:JF_KEY_W], ent_new[(i-1)*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode))
+        occupancy_old += int'(slot_valid[i]) + (LEAF ? 0 : int'(child_count[i*CW+:CW]));
+        occupancy_new += int'(new_valid[i]) + (LEAF ? 0 : int'(new_count[i*CW+:CW]));
+        tag_seen[new_tag[i*TW+:TW]] = 1'b1;
+        if (i > 0 && new_valid[i] && !new_valid[i-1]) shape_ok = 1'b0;
+        if (i > 0 && new_valid[i] &&
+            key_lt(new_entry[i*EW+KEY_LSB+:JF_KEY_W], new_entry[(i-1)*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode))
           order_ok = 1'b0;
       end
       if (!LEAF && tag_seen != '1) shape_ok = 1'b0;
 
-      case (st_kind)
-        JF_OP_PUSH: expect_new = int'(st_pcnt) + 1;
-        JF_OP_POP:  expect_new = int'(st_pcnt) - 1;
-        default:    expect_new = int'(st_pcnt);
+      case (stage_kind)
+        JF_OP_PUSH: expect_new = int'(stage_count) + 1;
+        JF_OP_POP:  expect_new = int'(stage_count) - 1;
+        default:    expect_new = int'(stage_count);
       endcase
-      read_ok  = (occ_old == int'(st_pcnt));
-      count_ok = (occ_new == expect_new);
+      read_ok  = (occupancy_old == int'(stage_count));
+      count_ok = (occupancy_new == expect_new);
 
-      parent_ok = !vld_new[0] ||
-          (parent_valid && !key_lt(ent_new[KEY_LSB+:JF_KEY_W], parent_key, tree_sp_mode));
+      parent_ok = !new_valid[0] ||
+          (parent_valid && !key_lt(new_entry[KEY_LSB+:JF_KEY_W], parent_key, tree_sp_mode));
 
       // Node read against the head last computed for it
-      head_read_ok = !vld[0] || (ent_head == shadow_head[st_node]);
+      head_read_ok = !slot_valid[0] || (node_head == shadow_head[stage_node]);
     end
 
     read_occupancy :
-    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> read_ok);
+    assert property (@(posedge clk) disable iff (!rst_n) stage_active |-> read_ok);
 
     read_head :
-    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> head_read_ok);
+    assert property (@(posedge clk) disable iff (!rst_n) stage_active |-> head_read_ok);
 
     written_shape :
-    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> shape_ok && order_ok);
+    assert property (@(posedge clk) disable iff (!rst_n) stage_active |-> shape_ok && order_ok);
 
     written_occupancy :
-    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> count_ok);
+    assert property (@(posedge clk) disable iff (!rst_n) stage_active |-> count_ok);
 
     written_heap :
-    assert property (@(posedge clk) disable iff (!rst_n) st_active |-> parent_ok);
+    assert property (@(posedge clk) disable iff (!rst_n) stage_active |-> parent_ok);
 
     if (r > 0) begin : g_parent_write
       parent_in_write_stage :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       st_active |-> jf_tree.g_ram[r-1].u_level.wr_valid &&
-                       (jf_tree.g_ram[r-1].u_level.wr_node == st_node[AW-1:TW]));
+                       stage_active |-> jf_tree.g_ram[r-1].u_level.wr_valid &&
+                       (jf_tree.g_ram[r-1].u_level.wr_node == stage_node[AW-1:TW]));
     end
 
     if (LEAF) begin : g_leaf
       leaf_has_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       (st_kind == JF_OP_PUSH) |-> !(&vld));
+                       (stage_kind == JF_OP_PUSH) |-> !(&slot_valid));
     end else begin : g_inner
       wire [W*EW-1:0] child_heads = jf_tree.g_ram[r].u_level.child_heads;
       wire            refill_valid = jf_tree.g_ram[r].u_level.refill_valid;
@@ -444,9 +444,12 @@ module jf_tree_chk (
 
       always_comb begin
         heads_match = 1'b1;
+        // A child that the level below changes in this cycle is checked
+        // through the refill instead, since its copies are still old.
         for (int j = 0; j < W; j++) begin
-          if ((cnt[j*CW+:CW] != '0) &&
-              (child_heads[j*EW+:EW] != g_ram[r+1].shadow_head[{st_node, TW'(j)}]))
+          if ((child_count[j*CW+:CW] != '0) &&
+              !(g_ram[r+1].stage_active && (g_ram[r+1].stage_node == {stage_node, TW'(j)})) &&
+              (child_heads[j*EW+:EW] != g_ram[r+1].shadow_head[{stage_node, TW'(j)}]))
             heads_match = 1'b0;
         end
       end
@@ -454,17 +457,17 @@ module jf_tree_chk (
       // Child heads come from the head array with its bypass
       child_heads_current :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       st_active && (st_kind != JF_OP_PUSH) |-> heads_match);
+                       stage_active && (stage_kind != JF_OP_PUSH) |-> heads_match);
 
       wire [EW-1:0] refill = jf_tree.g_ram[r].u_level.refill;
-      wire          linked = g_ram[r+1].st_active && (g_ram[r+1].st_node == {st_node, head_tag});
+      wire          linked = g_ram[r+1].stage_active && (g_ram[r+1].stage_node == {stage_node, head_tag});
 
       // A refill is the child's head as the level below leaves it this cycle
       refill_current :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       st_active && (st_kind != JF_OP_PUSH) && refill_valid |->
-                       refill == (linked ? g_ram[r+1].ent_new[EW-1:0] :
-                                  g_ram[r+1].shadow_head[{st_node, head_tag}]));
+                       stage_active && (stage_kind != JF_OP_PUSH) && refill_valid |->
+                       refill == (linked ? g_ram[r+1].new_entry[EW-1:0] :
+                                  g_ram[r+1].shadow_head[{stage_node, head_tag}]));
     end
   end
 
@@ -472,24 +475,24 @@ module jf_tree_chk (
   // Mirror refill at the last flip-flop level
   // ==========================================================================
 
-  localparam int X_AW = FF * TW;
+  localparam int FIRST_RAM_AW = FF * TW;
 
   wire          ff_refill_used = op_fire && head_op && jf_tree.g_ff[FF-1].hole &&
       jf_tree.g_ff[FF-1].refill_valid;
-  wire [X_AW-1:0] ff_refill_node = {jf_tree.g_ff[FF-1].hp_idx, jf_tree.g_ff[FF-1].hp_next};
+  wire [FIRST_RAM_AW-1:0] ff_refill_node = {jf_tree.g_ff[FF-1].head_path, jf_tree.g_ff[FF-1].head_child};
 
-  wire            ff_refill_linked = g_ram[0].st_active && (g_ram[0].st_node == ff_refill_node);
+  wire            ff_refill_linked = g_ram[0].stage_active && (g_ram[0].stage_node == ff_refill_node);
 
   // The forwarded head agrees with the first RAM level's own update
   ahead_first_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   g_ram[0].st_active && g_ram[0].vld_new[0] |->
-                   jf_tree.ahead_first == g_ram[0].ent_new[EW-1:0]);
+                   g_ram[0].stage_active && g_ram[0].new_valid[0] |->
+                   jf_tree.ahead_first == g_ram[0].new_entry[EW-1:0]);
 
   mirror_current :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ff_refill_used |->
-                   jf_tree.g_ff[FF-1].refill == (ff_refill_linked ? g_ram[0].ent_new[EW-1:0] :
+                   jf_tree.g_ff[FF-1].refill == (ff_refill_linked ? g_ram[0].new_entry[EW-1:0] :
                                                 g_ram[0].shadow_head[ff_refill_node]));
 
 endmodule

@@ -1,0 +1,187 @@
+===========================
+Jarafuel-PIFO tree
+===========================
+
+1 Organization
+==============
+
+``jf_tree`` holds up to 21,844 entries in a 4-way heap of seven levels. Level
+*L* has 4^\ *L* nodes of four slots, and every node is kept sorted by key, so
+slot 0 holds the node minimum. Levels 0 to 2 are flip-flops and resolve an
+operation in the cycle it is issued. Levels 3 to 6 sit in RAM and are updated
+by a wave that moves down one level per cycle. The small build
+(``JF_CFG_SMALL``) is the same RTL with two ways and three levels, of which
+level 2 is in RAM.
+
+The modules of the tree are listed below.
+
+================== ==========================================================
+Module             Content
+================== ==========================================================
+``jf_tree``        flip-flop levels, op decode, young entry, outputs, the
+                   mirror of level 3 heads
+``jf_tree_level``  one RAM level: node array, head array, read and write
+                   stages, bypass, node update
+``jf_tree_ahead``  forwarding of heads that a RAM level computes in the cycle
+                   in which the level above needs them
+``jf_tree_node``   sorted node update, one slot out and one entry in
+``jf_tree_cmp``    key comparator with the clamp outcome
+``jf_tree_argmin`` child with the smallest subtree counter
+================== ==========================================================
+
+1.1 Node word
+-------------
+
+A node word holds four slots and four subtree counters, in the fields below.
+The counters are indexed by child, not by slot, so a re-sort moves entries and
+tags but never a counter. A free slot always names a child whose counter is
+zero.
+
+========= ================ =============================================
+Field     Bits             Content
+========= ================ =============================================
+entry     4 x 47           {key, queue, generation, index}, slot order
+valid     4                slots in use, always a prefix
+tag       4 x 2            child node of each slot (not stored at level 6)
+counter   4 x *C*\ (*L*)   entries below each child (not stored at level 6)
+========= ================ =============================================
+
+The counter width *C*\ (*L*) holds the capacity of one child subtree. The
+sizes of the full build are listed below.
+
+===== ====== ====== =========== ========= =======================
+Level Nodes  Kind   *C*\ (*L*)  Node word Head copy
+===== ====== ====== =========== ========= =======================
+0     1      flops  13          252 bits  none
+1     4      flops  11          244 bits  none
+2     16     flops  9           236 bits  none
+3     64     RAM    7           228 bits  64 heads in flip-flops
+4     256    RAM    5           220 bits  4 arrays of 64 x 47
+5     1,024  RAM    3           212 bits  4 arrays of 256 x 47
+6     4,096  RAM    none        192 bits  4 arrays of 1,024 x 47
+===== ====== ====== =========== ========= =======================
+
+Each RAM level keeps its node array and the head (slot 0 entry) of every
+node in ``jf_ram_1r1w`` instances. The head copy of a level is split into one
+array per child position, so a node and its three siblings are read in one
+cycle. Level 3 keeps its heads in flip-flops only, so the flip-flop levels
+read them without a RAM access.
+
+Memories are not reset and need no initialization. A node whose parent
+counter is zero is read as empty, with tags 0 to 3 and zero counters,
+whatever its array holds. Flip-flop state is reset.
+
+2 Operations
+============
+
+2.1 Order
+---------
+
+Keys are ordered as in the interface specification, section 5.1, and
+``tree_sp_mode`` is registered once inside the tree, because the policy only
+changes while the tree is empty. The inserted key is compared through
+``tree_op_raw_key``, and ``tree_op_clamp`` overrides the outcome late in the
+cycle: a LOW key sorts ahead of and a HIGH key behind every entry of its
+class. A new entry sorts behind entries with an equal key.
+
+2.2 Node updates
+----------------
+
+Every operation changes at most one node per level, on one path. The path
+and the change at each node are listed below.
+
+======== ====================== ===============================================
+Op       Path                   Change at each node on the path
+======== ====================== ===============================================
+PUSH     child with the         A node with a free slot takes the entry and
+         smallest counter       ends the push. A full node keeps the smaller of
+                                the entry and the slot heading the chosen child,
+                                passes the larger down and counts one more
+                                entry in that child.
+POP      child of slot 0        Slot 0 leaves for the level above and the head
+                                of its child takes its place. The counter of
+                                that child drops by one. An empty child leaves
+                                a free slot and ends the pop.
+REPLACE  child of slot 0        As POP, except that the new entry settles in
+                                the first node whose child is empty or has a
+                                larger head. Counters stay.
+======== ====================== ===============================================
+
+A slot entry that is passed down to its own child is placed in slot 0 of
+that child without a compare, because heap order makes it the smallest
+entry there. The smallest-counter child of every flip-flop node is kept in a
+register, and ties go to the lowest child.
+
+2.3 Young entry
+---------------
+
+An entry inserted in cycle *t* is young in cycle *t* + 1. ``tree_first_young``
+is set when the inserted entry landed in root slot 0. At that time the insert
+also records where the former minimum went: root slot 1, or slot 0 of the
+child below the young entry. ``tree_second_entry`` and ``tree_pop_entry``
+read that place directly, and a POP or REPLACE in cycle *t* + 1 removes the
+entry there. A REPLACE whose entry is smaller than the young head takes the
+young head's slot, and the young head moves into the child in place of the
+removed entry. Otherwise ``tree_second_entry`` is the smaller of root slot 1
+and the head below root slot 0, with ties to root slot 1, which is the entry
+the root re-sort puts first after a pop.
+
+3 Timing
+========
+
+3.1 Schedule
+------------
+
+An operation issued in cycle *t* updates levels 0 to 2 in cycle *t* and level
+*L* of the RAM levels in cycle *t* + *L* - 2. Each RAM level has a read stage,
+a compute stage and a write stage, as listed below for level *L*.
+
+============= ================================================================
+Cycle         Work
+============= ================================================================
+*t* + *L* - 3 The level above knows the branch and issues the read of the node
+              and, for POP and REPLACE, of the four child heads below it.
+*t* + *L* - 2 Compute: node update, counter update, branch of the next level.
+*t* + *L* - 1 Write stage: node and head arrays are written.
+============= ================================================================
+
+A read takes the data of the write stage when it reads the node being
+written in the next cycle, and the data of the previous write when it reads
+the node written in its own cycle, because the arrays return old data on a
+read of the address being written.
+
+3.2 Forwarding between levels
+-----------------------------
+
+When two operations follow each other down one path, the later one needs, in
+its compute cycle at level *L*, the head of the child that the earlier one is
+computing at level *L* + 1 in that same cycle. ``jf_tree_ahead`` supplies that
+head. The new head of every RAM node being computed is one of four values at
+its own level or below: slot 0, slot 1, the operation's entry, or the head
+read from the array. All candidates are compared with the entries and the
+operation entry of every level above them in parallel, and the choice is then
+made from the deepest level upward by selecting compare results, so the
+forwarding adds one compare and a select chain. The last flip-flop level uses
+the same result in place of the level 3 mirror.
+
+The tree therefore accepts an operation in every cycle. ``tree_op_ready`` is a
+register that is low in reset and in the first cycle after it.
+``tree_dbg_bubbles`` (32 bits) counts the cycles in which an offered operation
+was not accepted.
+
+3.3 Critical paths
+------------------
+
+The paths below were timed with Yosys and OpenSTA on the full build with the
+RAMs on ASAP7 macros, at the slow corner and 2,778 ps with ideal clocks,
+before placement. The worst slack was +242 ps.
+
+========== ==========================================================
+Slack (ps) Path
+========== ==========================================================
++242       level 5 read, bypass, forwarding compare and select, update
+           of the last flip-flop level, node register
++673       ``tree_op_raw_key`` input (833 ps external delay) to a
+           flip-flop node register
++901       register to ``tree_pop_entry`` output
+========== ==========================================================
