@@ -534,7 +534,7 @@ only, together with the bound checkers of the tree. The same-path pattern is
 built from the push order, assuming pushes go to the least occupied subtree,
 and the placement itself is not observed. The fidelity figures come from one
 workload of 1,000 packets, on which one packet is 0.1 point. ``make top-long``
-was run for seeds 4 to 7 only. Coverage of RTL lines and branches is measured
+was run for seeds 4 to 11 only, and passed. Coverage of RTL lines and branches is measured
 by the coverage flow, not by these tests.
 
 9 Code coverage
