@@ -534,8 +534,10 @@ only, together with the bound checkers of the tree. The same-path pattern is
 built from the push order, assuming pushes go to the least occupied subtree,
 and the placement itself is not observed. The fidelity figures come from one
 workload of 1,000 packets, on which one packet is 0.1 point. ``make top-long``
-was run for seeds 4 to 11 only, and passed. Coverage of RTL lines and branches is measured
-by the coverage flow, not by these tests.
+was run for seeds 4 to 11 only, and passed. Credit returns during
+initialization cannot be seen at the ports, because the balance already sits
+at the limit after reset. Coverage of RTL lines and branches is given in
+section 9.
 
 9 Code coverage
 ===============
