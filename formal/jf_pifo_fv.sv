@@ -2,7 +2,9 @@
 // jf_pifo_fv.sv : formal harness of the whole block, small build
 // ============================================================================
 
-module jf_pifo_fv (
+module jf_pifo_fv #(
+    parameter int PRELOAD = 0
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        enq_valid,
@@ -90,9 +92,27 @@ module jf_pifo_fv (
     held_data <= enq_data;
   end
 
+  // With PRELOAD above zero the first beats are fixed and every stream is
+  // ready until they are taken, so the free traffic that follows meets queues
+  // that are already backlogged.
+  logic [3:0] beats;
+
+  always @(posedge clk) begin
+    if (!rst_n) beats <= '0;
+    else if (enq_valid && enq_ready && beats < 4'(PRELOAD)) beats <= beats + 4'd1;
+  end
+
+  wire [63:0] preload_beat = {
+    4'd0, 16'(beats * 4'd5), 16'd0, 6'd0, 8'(64 + 64 * (beats % 3)), 10'd0, 1'b0, beats[2:0]
+  };
+
   always @(*) begin
     if (init) assume (!rst_n);
     else assume (rst_n);
+    if (beats < 4'(PRELOAD)) begin
+      assume (enq_valid && enq_data == preload_beat);
+      assume (rsp_ready && deq_ready && !credit_valid);
+    end
     if (held_beat) assume (enq_valid && enq_data == held_data);
     assume (enq_data[JF_ENQ_QUEUE_LSB+4+:10] == 10'd0);
     assume (enq_data[JF_ENQ_LEN_LSB+8+:6] == 6'd0);
