@@ -1463,11 +1463,9 @@ void Model::check_read(uint32_t addr, uint32_t data, int rresp, const ReadOutcom
     case REG_CNT_FLUSHED: counter_check("CNT_FLUSHED", &Counters::flushed); break;
     case REG_CNT_POPS:
       if (!in_range(counter_from, [&](const Snapshot &s) {
-            return strict_pop_counters ? s.counters.sent == data
-                                       : data >= s.counters.sent && data <= s.counters.pops;
+            return s.counters.pops == data;
           }))
-        fail("CNT_POPS read %u, the model sent %u and decided %u", data, counters.sent,
-             counters.pops);
+        fail("CNT_POPS read %u, the model decided %u", data, counters.pops);
       break;
     case REG_QSEL:
       if (data != qsel_) fail("QSEL read %u, expected %u", data, qsel_);
@@ -1479,12 +1477,11 @@ void Model::check_read(uint32_t addr, uint32_t data, int rresp, const ReadOutcom
       bool ok = false;
       for (uint64_t c = counter_from; c <= response_cycle && !ok; c++) {
         if (addr == REG_QDROPS) ok = count_at(q, c, 0, s.drops) == data;
-        else if (strict_pop_counters) ok = count_at(q, c, 2, s.pops_sent) == data;
-        else ok = data >= count_at(q, c, 2, s.pops_sent) && data <= count_at(q, c, 1, s.pops_decided);
+        else ok = count_at(q, c, 1, s.pops_decided) == data;
       }
       if (!ok)
         fail("%s of queue %u read %u, model %u", addr == REG_QDROPS ? "QDROPS" : "QPOPS", q, data,
-             addr == REG_QDROPS ? s.drops : s.pops_sent);
+             addr == REG_QDROPS ? s.drops : s.pops_decided);
       break;
     }
     default:

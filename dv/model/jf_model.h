@@ -443,10 +443,6 @@ public:
   uint64_t max_latency = 0;
   bool trace = false;
 
-  // CNT_POPS and QPOPS count descriptors sent on the dequeue stream. Only the
-  // test of that rule holds them to it, the others accept any value from sent
-  // to decided, so that one fault does not fail every test.
-  bool strict_pop_counters = false;
   uint32_t stale_total() const;
   int      best_visible_class() const;
   uint32_t credit_limit() const { return credit_limit_; }

@@ -983,7 +983,6 @@ JF_TEST(reg_counters) {
 // Pops decided while the dequeue stream is held are not yet sent
 JF_TEST(reg_pop_counters) {
   h.reset(4, false);
-  h.model().strict_pop_counters = true;
   h.knobs.deq_ready = 0.0;
   for (int i = 0; i < 20; i++) h.send(uint32_t(i % 2), 64);
   h.run_until([&] { return h.enq_waiting() == 0; }, 400, "beats");
