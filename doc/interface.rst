@@ -262,8 +262,8 @@ earlier (section 10.4).
 Under SRPT the key of an entry is computed when it enters the tree. A head
 arrival enters with the units of its descriptor. The replacement of a REPLACE
 decided in cycle *t* enters with the backlog of the queue after that pop, in
-64-byte units, counting descriptors accepted before cycle *t* and saturated
-at 32,767.
+64-byte units, counting descriptors committed with ACCEPT before cycle *t*
+and saturated at 32,767.
 
 Queues of one SP class with equal rounds tie, so backlogged queues of one
 class take turns.
@@ -362,8 +362,9 @@ in cycle *c* or later find the entry stale (section 9).
 -----------------------------------
 
 A per-queue register access commits in the enqueue pipeline at its own
-position among the beats. Global registers take effect in the cycle after the
-write response, so the order with beats in flight at that time is free.
+position among the beats. A global register write takes effect no later than
+the first cycle in which its write response is valid, so the order with beats
+in flight at that time is free.
 Counter reads return a value that the counter held between the read request
 and the read response.
 
@@ -462,7 +463,11 @@ Offset Name          Type Reset        Content
 0x080  QSEL          RW   0            31:0 queue selected for 0x084 to 0x09C
 ====== ============= ==== ============ ===============================================
 
-The counters are 32 bits and wrap. Pop counters count at the pop decision,
+The counters are 32 bits and wrap. Status values (STATUS, CREDIT_BAL,
+WINDOW_BASE, FREE_COUNT, TREE_COUNT) and counters return a value that they
+held at some cycle between the read address handshake and the read response.
+QUEUE_COUNT resets to, and is capped at, the number of queues of the build
+(16,384, or 8 in the small build). Pop counters count at the pop decision,
 before the descriptor reaches the output FIFO. A POLICY write is accepted only while
 STATUS.DRAINED is 1. Otherwise it is ignored and sets ERROR.POLICY. Values
 outside the five policies are ignored in the same way. A QUEUE_COUNT above
