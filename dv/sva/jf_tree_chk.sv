@@ -33,6 +33,7 @@ module jf_tree_chk (
   localparam int KEY_LSB = JF_ENTRY_KEY_LSB;
   // verilog_format: on
 
+  // verilog_format: off
   input logic                  clk;
   input logic                  rst_n;
   input logic                  tree_sp_mode;
@@ -49,6 +50,7 @@ module jf_tree_chk (
   input logic [JF_ENTRY_W-1:0] tree_second_entry;
   input logic [          15:0] tree_count;
   input logic                  tree_empty;
+  // verilog_format: on
 
   // ==========================================================================
   // Helpers
@@ -71,7 +73,7 @@ module jf_tree_chk (
 
   // Key order of the specification, without clamp outcomes
   function automatic logic key_lt(logic [JF_KEY_W-1:0] a, logic [JF_KEY_W-1:0] b, logic sp);
-    logic [JF_KEY_W-1:0] key_diff;
+    logic [  JF_KEY_W-1:0] key_diff;
     logic [JF_ROUND_W-1:0] round_diff;
     key_diff   = a - b;
     round_diff = a[JF_ROUND_W-1:0] - b[JF_ROUND_W-1:0];
@@ -98,10 +100,23 @@ module jf_tree_chk (
   // Operation interface
   // ==========================================================================
 
-  logic [EW-1:0] cand_q;
+  // Last cycle's op and outputs, for the rules that span two cycles
+  logic [EW-1:0] candidate_q;
+  logic          inserted_q;
+  logic [EW-1:0] inserted_entry_q;
+  logic          pushed_q;
+  logic          popped_q;
+  logic [  15:0] count_q;
+
+  wire           took_first = op_fire && head_op && !tree_first_young;
 
   always_ff @(posedge clk) begin
-    cand_q <= (op_fire && head_op && !tree_first_young) ? tree_second_entry : tree_first_entry;
+    candidate_q      <= took_first ? tree_second_entry : tree_first_entry;
+    inserted_q       <= op_fire && insert_op;
+    inserted_entry_q <= tree_op_entry;
+    pushed_q         <= op_fire && (tree_op_kind == JF_OP_PUSH);
+    popped_q         <= op_fire && (tree_op_kind == JF_OP_POP);
+    count_q          <= tree_count;
   end
 
   op_kind_valid :
@@ -126,15 +141,12 @@ module jf_tree_chk (
 
   pop_takes_candidate :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   started_q && op_fire && head_op |-> tree_pop_entry == cand_q);
+                   started_q && op_fire && head_op |-> tree_pop_entry == candidate_q);
 
   young_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   started_q |-> tree_first_young == ($past(
-                       op_fire && insert_op
-                   ) && tree_first_valid && (tree_first_entry == $past(
-                       tree_op_entry
-                   ))));
+                   started_q |-> tree_first_young == (inserted_q && tree_first_valid &&
+                                                      (tree_first_entry == inserted_entry_q)));
 
   // The tree takes an op in every cycle after the first one out of reset
   ready_every_cycle :
@@ -142,13 +154,7 @@ module jf_tree_chk (
 
   count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   started_q |-> tree_count == $past(
-                       tree_count
-                   ) + 16'($past(
-                       op_fire && (tree_op_kind == JF_OP_PUSH)
-                   )) - 16'($past(
-                       op_fire && (tree_op_kind == JF_OP_POP)
-                   )));
+                   started_q |-> tree_count == count_q + 16'(pushed_q) - 16'(popped_q));
 
   empty_flag :
   assert property (@(posedge clk) disable iff (!rst_n) tree_empty == (tree_count == 16'd0));
@@ -162,22 +168,22 @@ module jf_tree_chk (
 
   localparam int FF_NODES_MAX = 1 << ((FF - 1) * TW);
 
-  logic [EW-1:0] ff_ent_a[FF][FF_NODES_MAX][W];
-  logic          ff_vld_a[FF][FF_NODES_MAX][W];
-  logic [TW-1:0] ff_tag_a[FF][FF_NODES_MAX][W];
+  logic [EW-1:0] ff_entry[FF][FF_NODES_MAX][W];
+  logic          ff_valid[FF][FF_NODES_MAX][W];
+  logic [TW-1:0] ff_tag  [FF][FF_NODES_MAX][W];
 
   for (genvar k = 0; k < FF; k++) begin : g_ff
     // verilog_format: off
-    localparam int NODES   = 1 << (k * TW);
-    localparam int CW      = count_width(k);
-    localparam int VLD_OFF = W * EW;
-    localparam int TAG_OFF = VLD_OFF + W;
-    localparam int CNT_OFF = TAG_OFF + W * TW;
-    localparam int NODE_W  = CNT_OFF + W * CW;
-    localparam int P_CW    = (k == 0) ? 1 : count_width(k - 1);
-    localparam int P_NODE_W = (k == 0) ? 1 : CNT_OFF + W * P_CW;
-    localparam int C_CW    = (k + 1 < FF) ? count_width(k + 1) : 1;
-    localparam int C_NODE_W = CNT_OFF + W * C_CW;
+    localparam int NODES         = 1 << (k * TW);
+    localparam int CW            = count_width(k);
+    localparam int VLD_OFF       = W * EW;
+    localparam int TAG_OFF       = VLD_OFF + W;
+    localparam int CNT_OFF       = TAG_OFF + W * TW;
+    localparam int NODE_W        = CNT_OFF + W * CW;
+    localparam int PARENT_CW     = (k == 0) ? 1 : count_width(k - 1);
+    localparam int PARENT_NODE_W = (k == 0) ? 1 : CNT_OFF + W * PARENT_CW;
+    localparam int CHILD_CW      = (k + 1 < FF) ? count_width(k + 1) : 1;
+    localparam int CHILD_NODE_W  = CNT_OFF + W * CHILD_CW;
     // verilog_format: on
 
     wire [NODES*NODE_W-1:0] nodes = jf_tree.g_ff[k].nodes;
@@ -186,24 +192,25 @@ module jf_tree_chk (
       wire [NODE_W-1:0] node = nodes[n*NODE_W+:NODE_W];
 
       for (genvar i = 0; i < W; i++) begin : g_slot
-        assign ff_ent_a[k][n][i] = node[i*EW+:EW];
-        assign ff_vld_a[k][n][i] = node[VLD_OFF+i];
-        assign ff_tag_a[k][n][i] = node[TAG_OFF+i*TW+:TW];
+        assign ff_entry[k][n][i] = node[i*EW+:EW];
+        assign ff_valid[k][n][i] = node[VLD_OFF+i];
+        assign ff_tag[k][n][i]   = node[TAG_OFF+i*TW+:TW];
       end
-      logic             shape_ok;
-      logic             order_ok;
-      logic             heap_ok;
-      logic             count_ok;
-      int               occupancy;
-      int               parent_count;
+
+      logic shape_ok;
+      logic order_ok;
+      logic heap_ok;
+      logic count_ok;
+      int   occupancy;
+      int   parent_count;
 
       always_comb begin
         logic [W-1:0] tag_seen;
         logic [TW-1:0] tag_i;
         logic [JF_KEY_W-1:0] child_key;
         int child;
-        child_key  = '0;
-        child      = 0;
+        child_key = '0;
+        child     = 0;
         shape_ok  = 1'b1;
         order_ok  = 1'b1;
         heap_ok   = 1'b1;
@@ -214,26 +221,27 @@ module jf_tree_chk (
           tag_seen[tag_i] = 1'b1;
           occupancy += int'(node[VLD_OFF+i]) + int'(node[CNT_OFF+i*CW+:CW]);
           if (i > 0 && node[VLD_OFF+i] && !node[VLD_OFF+i-1]) shape_ok = 1'b0;
-          if (i > 0 && node[VLD_OFF+i] &&
-              key_lt(node[i*EW+KEY_LSB+:JF_KEY_W], node[(i-1)*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode))
+          if (i > 0 && node[VLD_OFF+i] && key_lt(
+                  node[i*EW+KEY_LSB+:JF_KEY_W], node[(i-1)*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode
+              ))
             order_ok = 1'b0;
           // A free slot heads an empty subtree
           if (!node[VLD_OFF+i] && (node[CNT_OFF+tag_i*CW+:CW] != '0)) shape_ok = 1'b0;
           if (node[VLD_OFF+i] && (node[CNT_OFF+tag_i*CW+:CW] != '0)) begin
             child = n * W + int'(tag_i);
-            if (k + 1 < FF) child_key = jf_tree.g_ff[(k+1<FF)?k+1:k].nodes[child*C_NODE_W+KEY_LSB+:JF_KEY_W];
+            if (k + 1 < FF)
+              child_key = jf_tree.g_ff[(k+1<FF)?k+1:k].nodes[child*CHILD_NODE_W+KEY_LSB+:JF_KEY_W];
             else child_key = jf_tree.mirror[child*EW+KEY_LSB+:JF_KEY_W];
             // The first RAM level catches up one cycle after the op
             if ((k + 1 < FF) || !(g_ram[0].stage_active && (int'(g_ram[0].stage_node) == child)))
-              if (key_lt(child_key, node[i*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode))
-                heap_ok = 1'b0;
+              if (key_lt(child_key, node[i*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode)) heap_ok = 1'b0;
           end
         end
         if (tag_seen != '1) shape_ok = 1'b0;
 
         parent_count = int'(tree_count);
         if (k > 0)
-          parent_count = int'(jf_tree.g_ff[(k==0)?0:k-1].nodes[(n/W)*P_NODE_W+CNT_OFF+(n%W)*P_CW+:P_CW]);
+          parent_count = int'(jf_tree.g_ff[(k==0)?0:k-1].nodes[(n/W)*PARENT_NODE_W+CNT_OFF+(n%W)*PARENT_CW+:PARENT_CW]);
         count_ok = (occupancy == parent_count);
       end
 
@@ -258,7 +266,7 @@ module jf_tree_chk (
   logic window_ok;
 
   always_comb begin
-    logic [JF_KEY_W-1:0] class_min [8];
+    logic [JF_KEY_W-1:0] class_min[8];
     logic [7:0] class_seen;
     logic [JF_KEY_W-1:0] key;
     logic [JF_KEY_W-1:0] span;
@@ -276,11 +284,12 @@ module jf_tree_chk (
           for (int i = 0; i < W; i++) begin
             logic valid;
             logic [2:0] cls;
-            valid = ff_vld_a[k][n][i];
-            key   = ff_ent_a[k][n][i][KEY_LSB+:JF_KEY_W];
+            valid = ff_valid[k][n][i];
+            key   = ff_entry[k][n][i][KEY_LSB+:JF_KEY_W];
             cls   = tree_sp_mode ? key[15:13] : 3'd0;
             if (valid && pass == 0) begin
-              if (!class_seen[cls] || key_lt(key, class_min[cls], tree_sp_mode)) class_min[cls] = key;
+              if (!class_seen[cls] || key_lt(key, class_min[cls], tree_sp_mode))
+                class_min[cls] = key;
               class_seen[cls] = 1'b1;
             end
             if (valid && pass == 1) begin
@@ -304,38 +313,40 @@ module jf_tree_chk (
 
   for (genvar r = 0; r < LEVELS - FF; r++) begin : g_ram
     // verilog_format: off
-    localparam int LEVEL   = FF + r;
-    localparam bit LEAF    = (LEVEL == LEVELS - 1);
-    localparam int NODES   = 1 << (LEVEL * TW);
-    localparam int AW      = LEVEL * TW;
-    localparam int CW      = count_width(LEVEL);
-    localparam int PCW     = count_width(LEVEL - 1);
-    localparam int VLD_OFF = W * EW;
-    localparam int TAG_OFF = VLD_OFF + W;
+    localparam int LEVEL    = FF + r;
+    localparam bit LEAF     = (LEVEL == LEVELS - 1);
+    localparam int NODES    = 1 << (LEVEL * TW);
+    localparam int AW       = LEVEL * TW;
+    localparam int CW       = count_width(LEVEL);
+    localparam int PCW      = count_width(LEVEL - 1);
+    localparam int VLD_OFF  = W * EW;
+    localparam int TAG_OFF  = VLD_OFF + W;
     localparam int PARENT_W = TAG_OFF + W * TW;
     // verilog_format: on
 
-    wire [   JF_OP_W-1:0] stage_kind = jf_tree.g_ram[r].u_level.stage_kind;
-    wire                  stage_active = (stage_kind != JF_OP_NONE);
-    wire [        AW-1:0] stage_node = jf_tree.g_ram[r].u_level.stage_node;
-    wire [       PCW-1:0] stage_count = jf_tree.g_ram[r].u_level.stage_count;
-    wire [        EW-1:0] node_head = jf_tree.g_ram[r].u_level.slot_entry[EW-1:0];
-    wire [         W-1:0] slot_valid = jf_tree.g_ram[r].u_level.slot_valid;
-    wire [      W*CW-1:0] child_count = jf_tree.g_ram[r].u_level.child_count;
-    wire [      W*EW-1:0] new_entry = jf_tree.g_ram[r].u_level.new_entry;
-    wire [         W-1:0] new_valid = jf_tree.g_ram[r].u_level.new_valid;
-    wire [      W*TW-1:0] new_tag = jf_tree.g_ram[r].u_level.new_tag;
-    wire [      W*CW-1:0] new_count = jf_tree.g_ram[r].u_level.new_count;
+    wire [JF_OP_W-1:0] stage_kind = jf_tree.g_ram[r].u_level.stage_kind;
+    wire               stage_active = (stage_kind != JF_OP_NONE);
+    wire [     AW-1:0] stage_node = jf_tree.g_ram[r].u_level.stage_node;
+    wire [    PCW-1:0] stage_count = jf_tree.g_ram[r].u_level.stage_count;
+    wire [     EW-1:0] node_head = jf_tree.g_ram[r].u_level.slot_entry[EW-1:0];
+    wire [      W-1:0] slot_valid = jf_tree.g_ram[r].u_level.slot_valid;
+    wire [   W*CW-1:0] child_count = jf_tree.g_ram[r].u_level.child_count;
+    wire [   W*EW-1:0] new_entry = jf_tree.g_ram[r].u_level.new_entry;
+    wire [      W-1:0] new_valid = jf_tree.g_ram[r].u_level.new_valid;
+    wire [   W*TW-1:0] new_tag = jf_tree.g_ram[r].u_level.new_tag;
+    wire [   W*CW-1:0] new_count = jf_tree.g_ram[r].u_level.new_count;
 
     // Heads as last computed, kept here to check the arrays and bypasses
-    logic [EW-1:0] shadow_head[NODES];
+    // verilog_format: off
+    logic [EW-1:0] shadow_head [NODES];
+    // verilog_format: on
 
     always_ff @(posedge clk) begin
       if (stage_active) shadow_head[stage_node] <= new_entry[EW-1:0];
     end
 
     logic [JF_KEY_W-1:0] parent_key;
-    logic          parent_valid;
+    logic                parent_valid;
 
     // Parent slot of this node, from the level above as it stands
     if (r == 0) begin : g_parent_ff
@@ -343,9 +354,9 @@ module jf_tree_chk (
         parent_key   = '0;
         parent_valid = 1'b0;
         for (int i = 0; i < W; i++) begin
-          if (ff_tag_a[FF-1][int'(stage_node)>>TW][i] == stage_node[TW-1:0]) begin
-            parent_key   = ff_ent_a[FF-1][int'(stage_node)>>TW][i][KEY_LSB+:JF_KEY_W];
-            parent_valid = ff_vld_a[FF-1][int'(stage_node)>>TW][i];
+          if (ff_tag[FF-1][int'(stage_node)>>TW][i] == stage_node[TW-1:0]) begin
+            parent_key   = ff_entry[FF-1][int'(stage_node)>>TW][i][KEY_LSB+:JF_KEY_W];
+            parent_valid = ff_valid[FF-1][int'(stage_node)>>TW][i];
           end
         end
       end
@@ -386,8 +397,11 @@ module jf_tree_chk (
         occupancy_new += int'(new_valid[i]) + (LEAF ? 0 : int'(new_count[i*CW+:CW]));
         tag_seen[new_tag[i*TW+:TW]] = 1'b1;
         if (i > 0 && new_valid[i] && !new_valid[i-1]) shape_ok = 1'b0;
-        if (i > 0 && new_valid[i] &&
-            key_lt(new_entry[i*EW+KEY_LSB+:JF_KEY_W], new_entry[(i-1)*EW+KEY_LSB+:JF_KEY_W], tree_sp_mode))
+        if (i > 0 && new_valid[i] && key_lt(
+                new_entry[i*EW+KEY_LSB+:JF_KEY_W],
+                new_entry[(i-1)*EW+KEY_LSB+:JF_KEY_W],
+                tree_sp_mode
+            ))
           order_ok = 1'b0;
       end
       if (!LEAF && tag_seen != '1) shape_ok = 1'b0;
@@ -397,7 +411,7 @@ module jf_tree_chk (
         JF_OP_POP:  expect_new = int'(stage_count) - 1;
         default:    expect_new = int'(stage_count);
       endcase
-      read_ok  = (occupancy_old == int'(stage_count));
+      read_ok = (occupancy_old == int'(stage_count));
       count_ok = (occupancy_new == expect_new);
 
       parent_ok = !new_valid[0] ||
@@ -434,13 +448,13 @@ module jf_tree_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
                        (stage_kind == JF_OP_PUSH) |-> !(&slot_valid));
     end else begin : g_inner
-      wire [W*EW-1:0] child_heads = jf_tree.g_ram[r].u_level.child_heads;
-      wire            refill_valid = jf_tree.g_ram[r].u_level.refill_valid;
-      wire [  TW-1:0] head_tag = jf_tree.g_ram[r].u_level.head_tag;
-      logic           heads_match;
+      wire  [    W*EW-1:0] child_heads = jf_tree.g_ram[r].u_level.child_heads;
+      wire                 refill_valid = jf_tree.g_ram[r].u_level.refill_valid;
+      wire  [      TW-1:0] head_tag = jf_tree.g_ram[r].u_level.head_tag;
+      logic                heads_match;
 
       // Write stage, read by the level below as its parent node
-      wire [PARENT_W-1:0] wr_low = jf_tree.g_ram[r].u_level.wr_data[PARENT_W-1:0];
+      wire  [PARENT_W-1:0] wr_low = jf_tree.g_ram[r].u_level.wr_data[PARENT_W-1:0];
 
       always_comb begin
         heads_match = 1'b1;
@@ -460,7 +474,7 @@ module jf_tree_chk (
                        stage_active && (stage_kind != JF_OP_PUSH) |-> heads_match);
 
       wire [EW-1:0] refill = jf_tree.g_ram[r].u_level.refill;
-      wire          linked = g_ram[r+1].stage_active && (g_ram[r+1].stage_node == {stage_node, head_tag});
+      wire linked = g_ram[r+1].stage_active && (g_ram[r+1].stage_node == {stage_node, head_tag});
 
       // A refill is the child's head as the level below leaves it this cycle
       refill_current :
@@ -479,9 +493,11 @@ module jf_tree_chk (
 
   wire          ff_refill_used = op_fire && head_op && jf_tree.g_ff[FF-1].hole &&
       jf_tree.g_ff[FF-1].refill_valid;
-  wire [FIRST_RAM_AW-1:0] ff_refill_node = {jf_tree.g_ff[FF-1].head_path, jf_tree.g_ff[FF-1].head_child};
+  wire [FIRST_RAM_AW-1:0] ff_refill_node = {
+    jf_tree.g_ff[FF-1].head_path, jf_tree.g_ff[FF-1].head_child
+  };
 
-  wire            ff_refill_linked = g_ram[0].stage_active && (g_ram[0].stage_node == ff_refill_node);
+  wire ff_refill_linked = g_ram[0].stage_active && (g_ram[0].stage_node == ff_refill_node);
 
   // The forwarded head agrees with the first RAM level's own update
   ahead_first_head :
