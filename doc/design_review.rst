@@ -9,78 +9,100 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and worked only from the requirements and the plan. They traced concrete
 cases through it, including operations that meet on one queue, full queues,
 errors and resets in mid-operation, and recomputed its budgets. A second review
-of the plan added six cases. Each finding below gives the failing case, its
-severity, the fix or the reason for none, and the test or run that covers it.
-Test names refer to doc/verification.rst.
+of the plan added six cases, and design work found two more faults in the
+contract. Each finding below gives the failing case, its severity, the fix or
+the reason for none, and the test or run that covers it. Test names are those
+of doc/verification.rst, and each runs under ``make test``.
 
 2 First review
 ==============
 
 The first review reported the findings in the table below.
 
-== ================================================== ======== ============================================ ==========================
-#  Failing case                                       Severity Fix                                          Covered by
-== ================================================== ======== ============================================ ==========================
-1  Enqueue of a queue's second descriptor is in        serious  The enqueue commits in E4. A pop sees         (pending)
-   flight while the pop of its last descriptor                  enqueues committed before its decision
-   decides, so the queue is left backlogged with                cycle, and an enqueue is ordered after
-   no tree entry                                                every pop decided up to its commit cycle,
-                                                                with a same-cycle fix-up in E5.
-2  Every beat opens a new queue, so pushes and pops   serious  Push FIFO with an almost-full that lowers     (pending)
-   need two operations per cycle                               ``s_enq_tready``. A pop that empties its
-                                                               queue or drops a stale entry takes a
-                                                               waiting push as a REPLACE.
-3  A window base taken from the last pop clamps every serious  The base is the smallest key in the tree,    (pending)
-   key to a stale value after reset or an idle gap             and the first key into an empty tree sets
-                                                               it.
-4  A pop skips a young entry and the base moves past  serious  The base includes young entries, and an SP   (pending)
-   it, so the modular compare stops being transitive           class base is lowered to a skipped young
-                                                               round.
-5  Payload in two one-port banks runs out of one      serious  The payload is one 1R1W array.               (pending)
-   bank under skewed pops
-6  Disable races leak entries or leave a reclaim that serious  The disable is a token that commits in E4,   (pending)
-   never starts                                                pops in the commit cycle are stale, and a
-                                                               zero snapshot starts no walk.
-7  Push waves read a RAM level one cycle after pop    serious  Every op computes level L in cycle           (pending)
-   waves, so two reads meet on one array                       t + L - 2, with node and head arrays.
-8  The walker yields to pops and never advances       serious  The walker fills a free list of its own.     (pending)
-9  Three compare depths follow the next-word read on  serious  The clamp runs beside the path compare and   (pending)
-   the replace path                                            its outcome selects the result.
-10 Minima coming up one path pop at one every two     serious  (see section 3, case 5)                      (pending)
-   cycles
-11 SRPT keys saturated at 65,535 look behind the base minor    Saturation at 2^15 - 1.                      (pending)
-12 An idle WFQ queue keeps a finish tag far ahead     minor    A head arrival starts at the base, and tags  (pending)
-                                                               are 32 bits wide.
-13 Free plus queued is one short on every pop         minor    The invariant counts entries in flight.      (pending)
-14 Register reads and the disable snapshot have no    minor    A per-queue access takes an enqueue slot,    (pending)
-   free RAM port under traffic                                 and counters are read from a copy.
-15 Reclaim records and the walk queue are missing     minor    Added to the storage plan.                   (pending)
-   from the storage table
-== ================================================== ======== ============================================ ==========================
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  An enqueue of a queue's second descriptor is serious  The enqueue commits in E4. A pop sees       corner_enq_last_pop, qm_small
+   in flight while the pop of its last                   enqueues committed before its decision
+   descriptor decides, so the queue is left              cycle, an enqueue is ordered after every
+   backlogged with no tree entry                         pop decided up to its commit cycle, and
+                                                         the same-cycle case is fixed up in E5.
+2  Every beat opens a new queue, so pushes and  serious  A push FIFO whose almost-full lowers       rate_new_queue
+   pops need two operations per cycle                    ``s_enq_tready``. A pop that empties its
+                                                         queue or drops a stale entry takes a
+                                                         waiting push as a REPLACE.
+3  A window base taken from the last pop clamps serious  The base is the smallest key in the tree,  dr03_window_restart
+   every key to a stale value after reset or             and the first key into an empty tree sets
+   an idle gap                                           it.
+4  A pop skips a young entry and the base moves serious  The base includes young entries, and an SP dr04_young_skip
+   past it, so the modular compare stops being           class base is lowered to a skipped young
+   transitive                                            round.
+5  Payload in two one-port banks runs out of    serious  The payload is one 1R1W array.             dr05_store_full_skew
+   one bank under skewed pops
+6  Disable races leak entries or leave a        serious  The disable is a slot that commits in E4,  dr06_disable_race, corner_flush_root
+   reclaim that never starts                             a pop in the commit cycle is stale, and a
+                                                         zero snapshot starts no walk.
+7  Push waves read a RAM level one cycle after  serious  Every op computes level L in cycle         dr07_push_then_pop, tree_full
+   pop waves, so two reads meet on one array             t + L - 2, with node and head arrays.
+8  The walker yields to pops and never advances serious  The walker fills a free list of its own.   dr08_walker_progress
+9  Three compare depths follow the next-word    serious  The clamp runs beside the path compare and ``make synth``, see README
+   read on the replace path                              its outcome selects the result.
+10 Minima coming up one path pop at one every   serious  Heads computed in the same cycle are       rate_same_path, sr5_sp_subtree_rate
+   two cycles                                            forwarded between RAM levels, so the tree
+                                                         takes one op every cycle.
+11 SRPT keys saturated at 65,535 look behind    minor    Saturation at 2^15 - 1.                    dr11_srpt_saturation
+   the base
+12 An idle WFQ queue keeps a finish tag far     minor    A head arrival starts at the base, and     dr12_wfq_idle_return
+   ahead                                                 tags are 32 bits wide.
+13 Free plus queued is one short on every pop   minor    The invariant counts entries in flight.    dr13_free_accounting, jf_pifo_inv_chk
+14 Register reads and the disable snapshot      minor    A per-queue access takes an enqueue slot,  dr14_reg_under_traffic
+   have no free RAM port under traffic                   and counters are read from a copy.
+15 Reclaim records and the walk queue are       minor    Listed in the storage table of the         ``make elab`` array check
+   missing from the storage table                        microarchitecture document.
+== ============================================ ======== ========================================== ===================================
 
 3 Second review
 ===============
 
-The second review reported six cases against the plan. The table below gives
-the fix that the specification now carries.
+The second review reported six cases against the plan. Each held for the
+plan, and the table below gives the fix that the specification now carries.
 
-== ================================================== ======== ============================================ ==========================
-#  Failing case                                       Severity Fix                                          Covered by
-== ================================================== ======== ============================================ ==========================
-1  Keys below the current minimum are raised to it,   serious  The low bound is the highest key admitted    (pending)
-   so ranks 50 and 20 pushed after 100 leave in the            since the tree was empty minus 2^15 - 1,
-   wrong order                                                 so a lower key is kept and becomes the new
-                                                               minimum.
-2  A deep queue's 16-bit ranks wrap before they are   serious  Ranks are stored 32 bits wide in the next    (pending)
-   clamped and the queue starves the others                    words, the window registers are 32 bits,
-                                                               and only the entering key is truncated.
-3  An SP queue returning from idle waits thousands of serious  A head arrival takes the class round plus    (pending)
-   rounds                                                      one, and rounds are 29 bits wide.
-4  The SRPT key grows as the remaining work shrinks   serious  The key is the remaining backlog, computed   (pending)
-                                                               when the entry enters the tree.
-5  Top-class queues under one subtree pop at half the serious  (pending)                                    (pending)
-   required rate
-6  A disabled low-priority queue is never reclaimed   serious  The walk starts at the disable from a head   (pending)
-   and a re-enable hangs the register bus                      table. A re-enable completes at once and is
-                                                               held until the walk ends.
-== ================================================== ======== ============================================ ==========================
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  Keys below the current minimum are raised to serious  The low bound is the highest key admitted   sr1_host_order
+   it, so ranks 50 and 20 pushed after 100               since the tree was empty minus 2^15 - 1,
+   leave in the wrong order                              so a lower key is kept and becomes the new
+                                                         minimum.
+2  A deep queue's 16-bit ranks wrap before they serious  Ranks are stored 32 bits wide in the next  sr2_wfq_alternate
+   are clamped and the queue starves the others          words, the window registers are 32 bits,
+                                                         and only the entering key is truncated.
+3  An SP queue returning from idle waits        serious  A head arrival takes the class round plus  sr3_sp_idle_return
+   thousands of rounds                                   one, and rounds are 29 bits wide.
+4  The SRPT key grows as the remaining work     serious  The key is the remaining backlog, computed  sr4_srpt_remaining
+   shrinks                                               when the entry enters the tree.
+5  Top-class queues under one subtree pop at    serious  Same fix as first-review finding 10.       sr5_sp_subtree_rate
+   half the required rate
+6  A disabled low-priority queue is never       serious  The walk starts at the disable from a head  sr6_sp_disable_reclaim
+   reclaimed, and a re-enable hangs the                  table. A re-enable completes at once and
+   register bus                                          is held until the walk ends.
+== ============================================ ======== ========================================== ===================================
+
+4 Found during design
+=====================
+
+Design work on the reviewed contract found the faults below, which were fixed
+in the specification and the RTL.
+
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  Stale entries leave the tree in key order.   serious  Each generation keeps its own stale bit,    qm_stale_order, qm_small
+   With a 2-bit count of stale entries, three            and an enable is refused while the
+   newer stale entries can leave before an               generation that the next disable moves to
+   older one, the generation wraps, and the              still has a stale entry.
+   older entry reads as live
+2  A flush record that waits behind others for  serious  The walker counts waiting records per push  reclaim_full, reclaim_small
+   more than 128 pushes compares its 8-bit               FIFO slot instead of storing a stamp.
+   stamp the wrong way and stalls the walker
+== ============================================ ======== ========================================== ===================================

@@ -151,45 +151,45 @@ queue. ``rank_e4_wkey`` may depend combinationally on ``qm_e4_head_pre``.
 5.2 Queue manager and tracker
 -----------------------------
 
-================== ====== ==== =====================================================
-Signal             From   W    Meaning
-================== ====== ==== =====================================================
-qm_push_valid      qm     1    head arrival, written into the push FIFO (E5)
-qm_push_queue      qm     14
-qm_push_gen        qm     2
-qm_push_index      qm     15
-qm_push_wkey       qm     32   wide rank (units under SRPT)
-aft_push_afull     aft    1    registered, fewer than 8 free push FIFO entries
-aft_push_wr_count  aft    8    push FIFO writes, modular
-aft_push_rd_count  aft    8    push FIFO reads (pushes issued), modular
-aft_la_valid       aft    1    look-ahead read enable (cycle *t* - 1)
-aft_la_queue       aft    14
-aft_la_index       aft    15
-qm_la_payload      qm     30   payload[index] in cycle *t*, no forwarding
-qm_la_next         qm     56   next word (pop copy)[index], no forwarding
-qm_la_enq          qm     42   enqueue replica[queue]: {gen, units, count}
-qm_cmt_valid       qm     1    E4 changed the enqueue replica of qm_cmt_queue
-qm_cmt_queue       qm     14
-qm_cmt_enq         qm     42   new enqueue replica value
-qm_cmt_link_valid  qm     1    E4 wrote a next word (link behind the old tail)
-qm_cmt_link_index  qm     15   old tail
-qm_cmt_link_next   qm     56   next word written
-qm_e4_disable      qm     1    a disable commits in this cycle (from E4 registers)
-qm_e4_disable_queue qm    14
-qm_rep_valid       qm     1    dequeue replica read enable (E0)
-qm_rep_queue       qm     14
-aft_rep_data       aft    44   dequeue replica in E1: {dropped, units, count}
-aft_dec_valid      aft    1    a pop is decided in this cycle
-aft_dec_queue      aft    14
-aft_dec_stale      aft    1
-aft_dec_last       aft    1    the live pop took the last descriptor
-aft_dec_deq        aft    44   new dequeue state {dropped, units, count}
-aft_free_valid     aft    1    a live pop's index is freed
-aft_free_index     aft    15
-================== ====== ==== =====================================================
+=================== ====== ==== =====================================================
+Signal              From   W    Meaning
+=================== ====== ==== =====================================================
+qm_push_valid       qm     1    head arrival, written into the push FIFO (E5)
+qm_push_queue       qm     14
+qm_push_gen         qm     2
+qm_push_index       qm     15
+qm_push_wkey        qm     32   wide rank (units under SRPT)
+aft_push_afull      aft    1    registered, fewer than 8 free push FIFO entries
+aft_push_wr_count   aft    8    push FIFO writes, modular
+aft_push_rd_count   aft    8    push FIFO reads (pushes issued), modular
+aft_la_valid        aft    1    look-ahead read enable (cycle *t* - 1)
+aft_la_queue        aft    14
+aft_la_index        aft    15
+qm_la_payload       qm     30   payload[index] in cycle *t*, no forwarding
+qm_la_next          qm     56   next word (pop copy)[index], no forwarding
+qm_la_enq           qm     42   enqueue replica[queue]: {gen, units, count}
+qm_cmt_valid        qm     1    E4 changed the enqueue replica of qm_cmt_queue
+qm_cmt_queue        qm     14
+qm_cmt_enq          qm     42   new enqueue replica value
+qm_cmt_link_valid   qm     1    E4 wrote a next word (link behind the old tail)
+qm_cmt_link_index   qm     15   old tail
+qm_cmt_link_next    qm     56   next word written
+qm_e4_disable       qm     1    a disable commits in this cycle (from E4 registers)
+qm_e4_disable_queue qm     14
+qm_rep_valid        qm     1    dequeue replica read enable (E0)
+qm_rep_queue        qm     14
+aft_rep_data        aft    44   dequeue replica in E1: {dropped, units, count}
+aft_dec_valid       aft    1    a pop is decided in this cycle
+aft_dec_queue       aft    14
+aft_dec_stale       aft    1
+aft_dec_last        aft    1    the live pop took the last descriptor
+aft_dec_deq         aft    44   new dequeue state {dropped, units, count}
+aft_free_valid      aft    1    a live pop's index is freed
+aft_free_index      aft    15
+=================== ====== ==== =====================================================
 
 The commit bus and the decision bus describe the current cycle and are
-registered by the receiver before use. A stale pop changes only the dropped
+registered by the  receiver before use. A stale pop changes only the dropped
 count.
 
 5.3 Reclaim
