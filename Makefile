@@ -45,7 +45,7 @@ help:
 	@echo "make elab    Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
 	@echo "make test    every self-checking test under dv/"
 	@echo "make synth   full-size synthesis and timing at the slow corner (long)"
-	@echo "make pnr     OpenROAD flow on the small build (long)"
+	@echo "make pnr     OpenROAD flow on the small build, PNR_TOP=<unit> for one unit (long)"
 	@echo "Fragments under dv/ and formal/ add their own targets, such as make formal"
 
 # ============================================================================
@@ -228,11 +228,16 @@ $(SYNTH_DIR)/timing.rpt: $(SYNTH_DIR)/$(TOP).v syn/sta.tcl syn/jf_pifo.sdc
 # Layout, small build
 # ============================================================================
 
-PNR_DIR   := $(BUILD)/pnr
-PNR_CORES ?= 2
-PNR_VARS  := DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
-             REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL)) NUM_CORES=$(PNR_CORES)
-PNR_REPORT := $(PNR_DIR)/reports/asap7/jf_pifo_small/base/jf_signoff.rpt
+# The small build is above the 40,000 cells that route in reasonable time and
+# memory, so PNR_TOP selects one unit (e.g. make pnr PNR_TOP=jf_tree). Every
+# unit has its own clk and rst_n, so the one SDC fits each of them.
+PNR_DIR    := $(BUILD)/pnr
+PNR_CORES  ?= 2
+PNR_TOP    ?= $(TOP)
+PNR_VARS   := DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
+              REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL)) NUM_CORES=$(PNR_CORES) \
+              PNR_TOP=$(PNR_TOP)
+PNR_REPORT := $(PNR_DIR)/reports/asap7/$(PNR_TOP)_small/base/jf_signoff.rpt
 
 # The flow pipes its tools through tee, so the verdict is read from the report
 pnr:

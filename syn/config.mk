@@ -2,10 +2,11 @@
 # config.mk : OpenROAD flow settings for the small build
 # ============================================================================
 
-# REPO_DIR and RTL_F (the small file list) come from the top-level Makefile
+# REPO_DIR, RTL_F (the small file list) and PNR_TOP (the top level or one
+# unit) come from the top-level Makefile
 export PLATFORM        = asap7
-export DESIGN_NAME     = jf_pifo_top
-export DESIGN_NICKNAME = jf_pifo_small
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)_small
 
 # File list: sources, include directories and defines, one -f level deep
 RTL_F_WORDS = $(shell cd $(REPO_DIR) && sed -e 's|//.*||' $(RTL_F) \
