@@ -174,14 +174,15 @@ was not accepted.
 
 The paths below were timed with Yosys and OpenSTA on the full build with the
 RAMs on ASAP7 macros, at the slow corner and 2,778 ps with ideal clocks,
-before placement. The worst slack was +242 ps.
+before placement. The worst slack was +276 ps, and the tree took 193,877
+cells and 75,930 um2 with its macros.
 
 ========== ==========================================================
 Slack (ps) Path
 ========== ==========================================================
-+242       level 5 read, bypass, forwarding compare and select, update
-           of the last flip-flop level, node register
-+673       ``tree_op_raw_key`` input (833 ps external delay) to a
-           flip-flop node register
-+901       register to ``tree_pop_entry`` output
++276       level 5 macro read, bypass, forwarding compare and select,
+           update of the last flip-flop level, level 2 node register
++649       ``tree_op_raw_key`` input (833 ps external delay) to a
+           level 2 node register
++989       root register to ``tree_pop_entry`` output
 ========== ==========================================================
