@@ -22,9 +22,13 @@ elab        Yosys elaboration of the full build (RAMs tiled onto the macros,
             which are black boxes) and of the small build. Any latch,
             combinational loop, undriven or multiply driven net fails it.
 test        Every self-checking test below ``dv/``.
-synth       Full-size synthesis and timing at the slow corner. Not part of
-            continuous integration.
-pnr         The OpenROAD flow on the small build. Not part of continuous
+synth       Full-size synthesis and timing at the slow corner, after
+            fan-out buffering and with ideal wires. Reports go to
+            ``build/synth/``. Not part of continuous integration.
+pnr         The OpenROAD flow on the small build, or on one of its units
+            with ``PNR_TOP=<module>``. It checks that every net is routed,
+            that the router reports no DRC violation and that setup and
+            hold slack are positive at both corners. Not part of continuous
             integration.
 =========== ===================================================================
 
