@@ -20,9 +20,11 @@ COPIED = ["Makefile", "rtl", "dv", "sw"]
 REQUIRED_ROWS = 30
 BUILD_LIMIT = 1200
 
-# A hung mutant is stopped at this multiple of the clean run time
-RUN_FACTOR = 5
-RUN_FLOOR = 60
+# A hung mutant is stopped at ten times the clean run time, and never before
+# four minutes, because a testbench watchdog can wait far longer than a clean
+# run lasts.
+RUN_FACTOR = 10
+RUN_FLOOR = 240
 
 print_lock = threading.Lock()
 
