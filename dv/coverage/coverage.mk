@@ -21,12 +21,11 @@ COV_PERIOD_qm := 500
 
 # Every small top-level test at seed 1 and the random ones at seeds 1 and 2,
 # the full-build tests that fill the RAM levels of the tree, and the unit
-# tests that reach code the top level does not. reg_pop_counters and
-# corner_push_replace_full are left out while they fail on the RTL, because
-# the data of a failing run does not count.
-COV_TOP_SMALL := $(foreach t,$(filter-out reg_pop_counters,$(TOP_SMALL_TESTS)),top_$(t)_small_s1) \
+# tests that reach code the top level does not.
+COV_TOP_SMALL := $(foreach t,$(TOP_SMALL_TESTS),top_$(t)_small_s1) \
                  $(foreach t,$(TOP_SMALL_RANDOM),top_$(t)_small_s1 top_$(t)_small_s2)
-COV_TOP_FULL  := top_corner_all_queues_full_s1 top_rate_same_path_full_s1
+COV_TOP_FULL  := top_corner_all_queues_full_s1 top_corner_push_replace_full_full_s1 \
+                 top_rate_same_path_full_s1
 COV_UNIT      := qm_small regs_small_a rank_small tree_small ram_macro
 
 COV_TESTS     := $(COV_TOP_SMALL) $(COV_TOP_FULL) $(COV_UNIT)
