@@ -556,28 +556,24 @@ is not reached, when a run fails, crashes or leaves no data file (unless the
 test is listed as a known failure), or when a report line cannot be read. Its
 rules, report script and exclusion list are kept in ``dv/coverage/``. The
 per-file data, the uncovered points and the annotated sources are written to
-``build/coverage/report/``. With ``JOBS=2`` the target takes about ten
-minutes, most of it in the builds.
+``build/coverage/report/``. With ``JOBS=2`` the target took 8 to 10 minutes
+on a loaded 8-core machine, most of it in the builds.
 
 9.1 Runs
 --------
 
-The tests below are run with coverage. A test that fails on the RTL is left
-out, because the data of a failing run does not count.
+The tests below are run with coverage.
 
 =========== ====================================================================
 Build       Tests
 =========== ====================================================================
-top, small  every test of sections 4.1 to 4.4 at seed 1 except
-            ``reg_pop_counters``, and the random tests at seeds 1 and 2
-top, full   ``corner_all_queues`` and ``rate_same_path``, which fill the RAM
-            levels of the tree
+top, small  every small-build test of sections 4.1 to 4.4 at seed 1, and the
+            random tests at seeds 1 and 2
+top, full   ``corner_all_queues``, ``corner_push_replace_full`` and
+            ``rate_same_path``, which fill the RAM levels of the tree
 units       ``qm_small``, ``regs_small_a``, ``rank_small``, ``tree_small`` and
             ``ram_macro``
 =========== ====================================================================
-
-``corner_push_replace_full`` is left out while its tree assertion fails
-(section 7).
 
 9.2 Counting
 ------------
@@ -600,8 +596,8 @@ assignments included. Toggle coverage is not measured. ``jf_pifo_top.v`` and
 9.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` and count the
-exclusions of section 9.4 out.
+The figures below were measured with ``make coverage`` at commit 17fa191, on
+which all 51 runs passed, and count the exclusions of section 9.4 out.
 
 ======== ============== ================
 Unit     Lines          Branches
@@ -625,8 +621,10 @@ A few points are reached by unit tests only. The register testbench holds a
 per-queue read while a per-queue write takes the port, and the other way
 round (``jf_regs``), which no top-level test does. The rank testbench reaches
 the carry of an SP round that wraps below its class base
-(``jf_rank_window``). The tiled RAM wrappers run only in ``ram_macro``,
-because the top-level builds use behavioral RAMs.
+(``jf_rank_window``). The tree testbench offers an operation while the tree
+is not ready, which the tracker never does (``jf_tree``). The tiled RAM
+wrappers run only in ``ram_macro``, because the top-level builds use
+behavioral RAMs.
 
 9.4 Exclusions
 --------------
@@ -650,10 +648,10 @@ field defaults        the empty ``default`` of the field cases in
                       ``jf_qm_pipe`` and ``jf_qm_commit``, because per-queue
                       writes carry only CTRL, COST, BUDGET and CAP (QDEPTH is
                       never written and a recheck is not a write)
-leaf push arm         the leaf arm of ``nxt_kind`` in ``jf_tree_level``,
+leaf push arm         the leaf arm of ``next_kind`` in ``jf_tree_level``,
                       because a push never meets a full leaf node when it
                       follows a subtree with room
-start-only blocks     the ``node_new`` blocks of ``jf_tree_level`` and the
+start-only blocks     the ``new_node`` blocks of ``jf_tree_level`` and the
                       ``g_key_only`` loop of ``jf_tree_ahead``, which
                       Verilator counts once at model start, before the
                       counts are cleared
