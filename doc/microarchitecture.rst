@@ -21,7 +21,8 @@ rank\_    jf_rank       per-queue policy state (last finish, last round), wide
                         rank computation, global and SP class windows
 aft\_     jf_aft        push FIFO, look-ahead reads, pop decision, op issue,
                         dequeue-side queue state, its replica for qm, head table
-tree\_    jf_tree       PIFO levels 0 to 6, level-3 head mirror, hazard logic
+tree\_    jf_tree       PIFO levels 0 to 6, level-3 head mirror, same-cycle head
+                        forwarding between RAM levels
 deq\_     jf_deq        credit balance, grant, output FIFO, dequeue stream
 rcl\_     jf_reclaim    flush records, walker, walker-filled free list
 regs\_    jf_regs       AXI4-Lite slave, global registers, counters, drain
