@@ -2,6 +2,10 @@
 # jf_pifo.sby : whole block, small build, bounded from reset
 # ============================================================================
 
+[tasks]
+shape
+queues
+
 [options]
 mode bmc
 depth 24
@@ -11,7 +15,8 @@ timeout 600
 abc bmc3
 
 [script]
-read_slang -D JF_CFG_SMALL -I . --top jf_pifo_fv jf_pifo_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
+shape: read_slang -D JF_CFG_SMALL -I . --top jf_pifo_fv jf_pifo_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
+queues: read_slang -D JF_CFG_SMALL -D JF_FV_QUEUES -I . --top jf_pifo_fv jf_pifo_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
 prep -top jf_pifo_fv
 async2sync
 flatten

@@ -107,8 +107,9 @@ module jf_pifo_fv #(
   };
 
   always @(*) begin
-    if (init) assume (!rst_n);
-    else assume (rst_n);
+    if (init)
+      assume (!rst_n);
+      else assume (rst_n);
     if (beats < 4'(PRELOAD)) begin
       assume (enq_valid && enq_data == preload_beat);
       assume (rsp_ready && deq_ready && !credit_valid);
@@ -128,10 +129,12 @@ module jf_pifo_fv #(
       (JF_DCOUNT_W + 2)'(u_dut.qm_dbg_queued) + (JF_DCOUNT_W + 2)'(u_dut.aft_dbg_inflight) +
       (JF_DCOUNT_W + 2)'(u_dut.rcl_dbg_held);
 
+`ifndef JF_FV_QUEUES
   entries_accounted :
   assert property (@(posedge clk) disable iff (!rst_n) accounted == (JF_DCOUNT_W + 2)'(JF_DESCS));
   walker_list_held :
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.rcl_free_count <= u_dut.rcl_dbg_held);
+`endif
 
   // ==========================================================================
   // Tree
@@ -179,13 +182,13 @@ module jf_pifo_fv #(
       .held_entry(held_entry)
   );
 
-  wire ram_idle = u_dut.u_tree.g_ram[0].u_level.stage_kind == JF_OP_NONE;
+  wire         ram_idle = u_dut.u_tree.g_ram[0].u_level.stage_kind == JF_OP_NONE;
 
   // One entry per queue and generation, every key within half the window
   // above the base
-  wire [15:0] base = u_dut.rank_base_w[15:0];
-  logic       queue_gen_unique;
-  logic       keys_in_window;
+  wire  [15:0] base = u_dut.rank_base_w[15:0];
+  logic        queue_gen_unique;
+  logic        keys_in_window;
 
   always_comb begin
     queue_gen_unique = 1'b1;
@@ -202,6 +205,64 @@ module jf_pifo_fv #(
     end
   end
 
+  // ==========================================================================
+  // One live entry per backlogged queue
+  // ==========================================================================
+
+  // No register is written here, so every queue stays enabled, no entry goes
+  // stale, and a queue holds descriptors when its enqueue count (commit bus)
+  // differs from its dequeue count (decision bus). Its one entry is then in
+  // the tree, in the push FIFO, or on its way into the FIFO in E5.
+  localparam int PUSH_Q_LSB = JF_INDEX_W + JF_GEN_W;
+
+  logic [15:0] enq_count[JF_QUEUES];
+  logic [15:0] deq_count[JF_QUEUES];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < JF_QUEUES; q++) begin
+        enq_count[q] <= '0;
+        deq_count[q] <= '0;
+      end
+    end else begin
+      if (u_dut.qm_cmt_valid)
+        enq_count[u_dut.qm_cmt_queue] <= u_dut.qm_cmt_enq[JF_ENQREP_COUNT_LSB+:16];
+      if (u_dut.aft_dec_valid)
+        deq_count[u_dut.aft_dec_queue] <= u_dut.aft_dec_deq[JF_DEQREP_COUNT_LSB+:16];
+    end
+  end
+
+  wire [JF_PUSH_FIFO_AW-1:0] fifo_read = u_dut.u_aft.u_push_fifo.rd_ptr;
+  wire [JF_PUSH_FIFO_AW:0] fifo_level = u_dut.u_aft.u_push_fifo.level;
+
+  logic one_entry_each;
+  logic [2:0] entries_of;
+  logic [JF_PUSH_FIFO_AW-1:0] slot;
+
+  always_comb begin
+    one_entry_each = 1'b1;
+    for (int q = 0; q < JF_QUEUES; q++) begin
+      entries_of = 3'(u_dut.qm_push_valid && u_dut.qm_push_queue == JF_QUEUE_AW'(q));
+      for (int n = 0; n < 14; n++) begin
+        if (held_valid[n] && held_entry[n][JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW] == JF_QUEUE_AW'(q))
+          entries_of += 3'd1;
+      end
+      for (int k = 0; k < JF_PUSH_FIFO_DEPTH; k++) begin
+        slot = fifo_read + JF_PUSH_FIFO_AW'(k);
+        if ((JF_PUSH_FIFO_AW + 1)'(k) < fifo_level &&
+            u_dut.u_aft.u_push_fifo.mem[slot][PUSH_Q_LSB+:JF_QUEUE_AW] == JF_QUEUE_AW'(q))
+          entries_of += 3'd1;
+      end
+      if (entries_of != ((enq_count[q] != deq_count[q]) ? 3'd1 : 3'd0)) one_entry_each = 1'b0;
+    end
+  end
+
+`ifdef JF_FV_QUEUES
+  one_live_entry_per_backlogged_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || one_entry_each);
+  one_entry_per_queue_generation :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || queue_gen_unique);
+`else
   tree_nodes_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) ff_sorted && (!ram_idle || ram_sorted));
   tree_tags_distinct :
@@ -214,10 +275,9 @@ module jf_pifo_fv #(
   assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_mirror);
   tree_count_matches_root :
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.u_tree.count_q == 16'(root_total));
-  one_entry_per_queue_generation :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || queue_gen_unique);
   keys_within_half_window :
   assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || keys_in_window);
+`endif
 
   // ==========================================================================
   // Reachability

@@ -8,7 +8,7 @@ sp
 
 [options]
 mode cover
-depth 17
+depth 16
 timeout 600
 
 [engines]

@@ -97,22 +97,22 @@ module jf_tree_fv #(
 
   // Index 16 and up is never pushed, so a held entry with such an index is
   // not live.
-  logic                  init = 1'b1;
-  logic [   INDICES-1:0] live;
-  logic [          15:0] stored_key [INDICES];
-  logic                  young_valid;
+  logic init = 1'b1;
+  logic [INDICES-1:0] live;
+  logic [15:0] stored_key[INDICES];
+  logic young_valid;
   logic [JF_INDEX_W-1:0] young_index;
-  logic [          15:0] anchor;
-  logic                  have_candidate;
-  logic [        EW-1:0] candidate;
+  logic [15:0] anchor;
+  logic have_candidate;
+  logic [EW-1:0] candidate;
 
-  wire fire      = op_valid && ready;
-  wire takes     = fire && (op_kind == JF_OP_POP || op_kind == JF_OP_REPLACE);
-  wire puts      = fire && (op_kind == JF_OP_PUSH || op_kind == JF_OP_REPLACE);
+  wire fire = op_valid && ready;
+  wire takes = fire && (op_kind == JF_OP_POP || op_kind == JF_OP_REPLACE);
+  wire puts = fire && (op_kind == JF_OP_PUSH || op_kind == JF_OP_REPLACE);
   wire [JF_INDEX_W-1:0] pop_index = index_of(pop_entry);
   wire [JF_INDEX_W-1:0] new_index = index_of(op_entry);
   wire [JF_QUEUE_AW-1:0] new_queue = op_entry[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
-  wire [JF_GEN_W-1:0]    new_gen   = op_entry[JF_ENTRY_GEN_LSB+:JF_GEN_W];
+  wire [JF_GEN_W-1:0] new_gen = op_entry[JF_ENTRY_GEN_LSB+:JF_GEN_W];
 
   // Queue and generation fields follow from the index (see the stream rules)
   function automatic logic [EW-1:0] entry_at(input logic [3:0] index);
@@ -148,7 +148,7 @@ module jf_tree_fv #(
     end else begin
       if (takes) live[pop_index[3:0]] <= 1'b0;
       if (puts) begin
-        live[new_index[3:0]]   <= 1'b1;
+        live[new_index[3:0]] <= 1'b1;
         stored_key[new_index[3:0]] <= key_of(op_entry);
       end
       young_valid <= puts;
@@ -172,15 +172,15 @@ module jf_tree_fv #(
   // window), keys lie within 7 of either edge, the index is below 16 and the
   // queue and generation fields are drawn from the index, so a mixed-up entry
   // still shows.
-  wire [15:0] key_offset   = key_of(op_entry) - anchor;
+  wire [15:0] key_offset = key_of(op_entry) - anchor;
   wire [12:0] round_offset = op_entry[KEY_LSB+:13] - anchor[12:0];
-  wire        key_in_window = SP_MODE ? (round_offset <= 13'd4095) : (key_offset <= 16'd32767);
+  wire key_in_window = SP_MODE ? (round_offset <= 13'd4095) : (key_offset <= 16'd32767);
   wire        key_near_edge = SP_MODE ? (round_offset[11:3] == 9'h000 || round_offset[11:3] == 9'h1FF) :
                                         (key_offset[14:3] == 12'h000 || key_offset[14:3] == 12'hFFF);
-  wire        key_at_low    = SP_MODE ? (round_offset == 13'd0) : (key_offset == 16'd0);
-  wire        key_at_high   = SP_MODE ? (round_offset == 13'd4095) : (key_offset == 16'd32767);
-  wire        raw_matches   = op_raw_key == key_of(op_entry);
-  wire        raw_class     = !SP_MODE || (op_raw_key[15:13] == op_entry[KEY_LSB+13+:3]);
+  wire key_at_low = SP_MODE ? (round_offset == 13'd0) : (key_offset == 16'd0);
+  wire key_at_high = SP_MODE ? (round_offset == 13'd4095) : (key_offset == 16'd32767);
+  wire raw_matches = op_raw_key == key_of(op_entry);
+  wire raw_class = !SP_MODE || (op_raw_key[15:13] == op_entry[KEY_LSB+13+:3]);
 
   always @(*) begin
     if (init) assume (!rst_n);
@@ -265,12 +265,16 @@ module jf_tree_fv #(
     first_is_min   = 1'b1;
     second_is_next = 1'b1;
     for (int i = 0; i < INDICES; i++) begin
-      if (live[i] && !(young_valid && young_index == JF_INDEX_W'(i)) &&
-          key_lt(stored_key[i], key_of(pop_entry)))
+      if (live[i] && !(young_valid && young_index == JF_INDEX_W'(i)) && key_lt(
+              stored_key[i], key_of(pop_entry)
+          ))
         pop_is_min = 1'b0;
       if (live[i] && key_lt(stored_key[i], key_of(first_entry))) first_is_min = 1'b0;
-      if (live[i] && JF_INDEX_W'(i) != index_of(first_entry) &&
-          key_lt(stored_key[i], key_of(second_entry)))
+      if (live[i] && JF_INDEX_W'(i) != index_of(
+              first_entry
+          ) && key_lt(
+              stored_key[i], key_of(second_entry)
+          ))
         second_is_next = 1'b0;
     end
   end
@@ -343,7 +347,7 @@ module jf_tree_fv #(
   );
 
   // The RAM level is compared only while no wave is being computed in it.
-  wire ram_idle = u_tree.g_ram[0].u_level.stage_kind == JF_OP_NONE;
+  wire        ram_idle = u_tree.g_ram[0].u_level.stage_kind == JF_OP_NONE;
 
   // Every held entry is live in the ideal PIFO, once
   logic       held_live;
@@ -359,7 +363,8 @@ module jf_tree_fv #(
         held_total += 5'd1;
         if (!held(held_entry[n])) held_live = 1'b0;
         for (int o = n + 1; o < 14; o++) begin
-          if (held_valid[o] && index_of(held_entry[o]) == index_of(held_entry[n])) held_unique = 1'b0;
+          if (held_valid[o] && index_of(held_entry[o]) == index_of(held_entry[n]))
+            held_unique = 1'b0;
         end
       end
     end

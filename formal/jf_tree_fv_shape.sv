@@ -48,31 +48,31 @@ module jf_tree_fv_shape #(
   localparam int HELD     = 14;
   // verilog_format: on
 
-  input  logic [CNT_OFF+2*ROOT_CW-1:0] root;
-  input  logic [ CNT_OFF+2*MID_CW-1:0] mid0;
-  input  logic [ CNT_OFF+2*MID_CW-1:0] mid1;
-  input  logic                         wr_valid;
-  input  logic [                  1:0] wr_node;
-  input  logic [           LEAF_W-1:0] wr_data;
-  input  logic [           LEAF_W-1:0] ram0;
-  input  logic [           LEAF_W-1:0] ram1;
-  input  logic [           LEAF_W-1:0] ram2;
-  input  logic [           LEAF_W-1:0] ram3;
-  input  logic [               EW-1:0] mirror0;
-  input  logic [               EW-1:0] mirror1;
-  input  logic [               EW-1:0] mirror2;
-  input  logic [               EW-1:0] mirror3;
-  output logic                         ff_sorted;
-  output logic                         ff_tags;
-  output logic                         ff_counts;
-  output logic                         ff_heap;
-  output logic                         ram_sorted;
-  output logic                         ram_counts;
-  output logic                         ram_heap;
-  output logic                         ram_mirror;
-  output logic [                  4:0] root_total;
-  output logic [             HELD-1:0] held_valid;
-  output logic [               EW-1:0] held_entry [HELD];
+  input logic [CNT_OFF+2*ROOT_CW-1:0] root;
+  input logic [CNT_OFF+2*MID_CW-1:0] mid0;
+  input logic [CNT_OFF+2*MID_CW-1:0] mid1;
+  input logic wr_valid;
+  input logic [1:0] wr_node;
+  input logic [LEAF_W-1:0] wr_data;
+  input logic [LEAF_W-1:0] ram0;
+  input logic [LEAF_W-1:0] ram1;
+  input logic [LEAF_W-1:0] ram2;
+  input logic [LEAF_W-1:0] ram3;
+  input logic [EW-1:0] mirror0;
+  input logic [EW-1:0] mirror1;
+  input logic [EW-1:0] mirror2;
+  input logic [EW-1:0] mirror3;
+  output logic ff_sorted;
+  output logic ff_tags;
+  output logic ff_counts;
+  output logic ff_heap;
+  output logic ram_sorted;
+  output logic ram_counts;
+  output logic ram_heap;
+  output logic ram_mirror;
+  output logic [4:0] root_total;
+  output logic [HELD-1:0] held_valid;
+  output logic [EW-1:0] held_entry[HELD];
 
   function automatic logic key_lt(input logic [15:0] a, input logic [15:0] b);
     logic [15:0] diff;
@@ -88,13 +88,13 @@ module jf_tree_fv_shape #(
     return entry[KEY_LSB+:16];
   endfunction
 
-  wire [CNT_OFF+2*MID_CW-1:0] mid [2];
+  wire [CNT_OFF+2*MID_CW-1:0] mid[2];
   assign mid[0] = mid0;
   assign mid[1] = mid1;
 
   // A write still in flight is taken over the array contents
-  wire [LEAF_W-1:0] ram [LEAVES];
-  wire [EW-1:0] mirror [LEAVES];
+  wire [LEAF_W-1:0] ram[LEAVES];
+  wire [EW-1:0] mirror[LEAVES];
   assign ram[0]    = (wr_valid && wr_node == 2'd0) ? wr_data : ram0;
   assign ram[1]    = (wr_valid && wr_node == 2'd1) ? wr_data : ram1;
   assign ram[2]    = (wr_valid && wr_node == 2'd2) ? wr_data : ram2;
@@ -149,7 +149,8 @@ module jf_tree_fv_shape #(
     ff_heap   = 1'b1;
     for (int n = 0; n < 3; n++) begin
       if (node_valid[n][1] && !node_valid[n][0]) ff_sorted = 1'b0;
-      if (&node_valid[n] && key_lt(key_of(node_entry[n][1]), key_of(node_entry[n][0]))) ff_sorted = 1'b0;
+      if (&node_valid[n] && key_lt(key_of(node_entry[n][1]), key_of(node_entry[n][0])))
+        ff_sorted = 1'b0;
       if (node_tag[n][0] == node_tag[n][1]) ff_tags = 1'b0;
       for (int s = 0; s < 2; s++) begin
         if (!node_valid[n][s] && node_count[n][node_tag[n][s]] != 0) ff_counts = 1'b0;
@@ -159,12 +160,14 @@ module jf_tree_fv_shape #(
     // Counters are kept per child node. Root counters are checked against
     // the middle nodes, which are flip-flops too.
     for (int c = 0; c < 2; c++) begin
-      if (node_count[0][c] != ones(node_valid[1+c]) + node_count[1+c][0] + node_count[1+c][1]) ff_counts = 1'b0;
+      if (node_count[0][c] != ones(node_valid[1+c]) + node_count[1+c][0] + node_count[1+c][1])
+        ff_counts = 1'b0;
     end
     for (int s = 0; s < 2; s++) begin
       for (int c = 0; c < 2; c++) begin
-        if (node_valid[0][s] && node_valid[1+node_tag[0][s]][c] &&
-            key_lt(key_of(node_entry[1+node_tag[0][s]][c]), key_of(node_entry[0][s])))
+        if (node_valid[0][s] && node_valid[1+node_tag[0][s]][c] && key_lt(
+                key_of(node_entry[1+node_tag[0][s]][c]), key_of(node_entry[0][s])
+            ))
           ff_heap = 1'b0;
       end
     end
@@ -183,8 +186,9 @@ module jf_tree_fv_shape #(
       for (int s = 0; s < 2; s++) begin
         if (node_count[1+m][s] != ones(node_valid[3+2*m+s])) ram_counts = 1'b0;
         for (int c = 0; c < 2; c++) begin
-          if (node_valid[1+m][s] && node_valid[3+2*m+node_tag[1+m][s]][c] &&
-              key_lt(key_of(node_entry[3+2*m+node_tag[1+m][s]][c]), key_of(node_entry[1+m][s])))
+          if (node_valid[1+m][s] && node_valid[3+2*m+node_tag[1+m][s]][c] && key_lt(
+                  key_of(node_entry[3+2*m+node_tag[1+m][s]][c]), key_of(node_entry[1+m][s])
+              ))
             ram_heap = 1'b0;
         end
       end

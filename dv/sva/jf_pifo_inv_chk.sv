@@ -41,7 +41,7 @@ module jf_pifo_inv_chk (
   // ==========================================================================
 
   function automatic int subtree_size(int lvl);
-    int span  = 1;
+    int span = 1;
     int total = 0;
     for (int l = lvl + 1; l < JF_TREE_LEVELS; l++) begin
       span  = span * JF_TREE_WAYS;
@@ -76,29 +76,29 @@ module jf_pifo_inv_chk (
   localparam int LAG      = 2;
   // verilog_format: on
 
-  input logic                   clk;
-  input logic                   rst_n;
-  input logic                   regs_sp_mode;
-  input logic [  JF_WKEY_W-1:0] rank_base_w;
-  input logic                   tree_op_valid;
-  input logic                   tree_op_ready;
-  input logic [    JF_OP_W-1:0] tree_op_kind;
-  input logic [         EW-1:0] tree_op_entry;
-  input logic [         EW-1:0] tree_pop_entry;
-  input logic                   qm_cmt_valid;
+  input logic clk;
+  input logic rst_n;
+  input logic regs_sp_mode;
+  input logic [JF_WKEY_W-1:0] rank_base_w;
+  input logic tree_op_valid;
+  input logic tree_op_ready;
+  input logic [JF_OP_W-1:0] tree_op_kind;
+  input logic [EW-1:0] tree_op_entry;
+  input logic [EW-1:0] tree_pop_entry;
+  input logic qm_cmt_valid;
   input logic [JF_QUEUE_AW-1:0] qm_cmt_queue;
   input logic [JF_ENQREP_W-1:0] qm_cmt_enq;
-  input logic                   aft_dec_valid;
+  input logic aft_dec_valid;
   input logic [JF_QUEUE_AW-1:0] aft_dec_queue;
   input logic [JF_DEQREP_W-1:0] aft_dec_deq;
-  input logic                   qm_push_valid;
+  input logic qm_push_valid;
   input logic [JF_QUEUE_AW-1:0] qm_push_queue;
-  input logic [   JF_GEN_W-1:0] qm_push_gen;
+  input logic [JF_GEN_W-1:0] qm_push_gen;
   input logic [JF_PUSH_FIFO_AW-1:0] push_fifo_read;
-  input logic [JF_PUSH_FIFO_AW:0]   push_fifo_level;
-  input logic [PUSH_W-1:0]      push_fifo_mem [JF_PUSH_FIFO_DEPTH];
-  input logic [     ROOT_W-1:0] root_nodes;
-  input logic [W*CHILD_W-1:0]   child_nodes;
+  input logic [JF_PUSH_FIFO_AW:0] push_fifo_level;
+  input logic [PUSH_W-1:0] push_fifo_mem[JF_PUSH_FIFO_DEPTH];
+  input logic [ROOT_W-1:0] root_nodes;
+  input logic [W*CHILD_W-1:0] child_nodes;
   input logic [JF_DCOUNT_W-1:0] qm_free_count;
   input logic [JF_DCOUNT_W-1:0] qm_dbg_queued;
   input logic [JF_DCOUNT_W-1:0] aft_dbg_inflight;
@@ -126,15 +126,15 @@ module jf_pifo_inv_chk (
   // A disable bumps the generation, so the live entry and the stale entries
   // of one queue all differ in generation, and a second entry of one queue
   // and generation means a queue was pushed twice.
-  wire fire  = tree_op_valid && tree_op_ready;
+  wire fire = tree_op_valid && tree_op_ready;
   wire takes = fire && (tree_op_kind == JF_OP_POP || tree_op_kind == JF_OP_REPLACE);
-  wire puts  = fire && (tree_op_kind == JF_OP_PUSH || tree_op_kind == JF_OP_REPLACE);
+  wire puts = fire && (tree_op_kind == JF_OP_PUSH || tree_op_kind == JF_OP_REPLACE);
 
-  wire [QG_W-1:0] put_qg  = tree_op_entry[JF_ENTRY_GEN_LSB+:QG_W];
+  wire [QG_W-1:0] put_qg = tree_op_entry[JF_ENTRY_GEN_LSB+:QG_W];
   wire [QG_W-1:0] take_qg = tree_pop_entry[JF_ENTRY_GEN_LSB+:QG_W];
 
   logic [(1<<QG_W)-1:0] held_q;
-  logic                 duplicate_q;
+  logic duplicate_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,16 +160,16 @@ module jf_pifo_inv_chk (
   // differ, and then has exactly one live entry in the tree, in the push FIFO
   // or on its way into the FIFO. A disable moves the generation on, which
   // turns the entries of the old one stale.
-  logic [          15:0] enq_count  [JF_QUEUES];
-  logic [          15:0] deq_count  [JF_QUEUES];
-  logic [  JF_GEN_W-1:0] queue_gen  [JF_QUEUES];
-  logic [           1:0] live_count [JF_QUEUES];
+  logic [15:0] enq_count[JF_QUEUES];
+  logic [15:0] deq_count[JF_QUEUES];
+  logic [JF_GEN_W-1:0] queue_gen[JF_QUEUES];
+  logic [1:0] live_count[JF_QUEUES];
 
-  wire [JF_QUEUE_AW-1:0] put_queue  = tree_op_entry[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
-  wire [   JF_GEN_W-1:0] put_gen    = tree_op_entry[JF_ENTRY_GEN_LSB+:JF_GEN_W];
+  wire [JF_QUEUE_AW-1:0] put_queue = tree_op_entry[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
+  wire [JF_GEN_W-1:0] put_gen = tree_op_entry[JF_ENTRY_GEN_LSB+:JF_GEN_W];
   wire [JF_QUEUE_AW-1:0] take_queue = tree_pop_entry[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
-  wire [   JF_GEN_W-1:0] take_gen   = tree_pop_entry[JF_ENTRY_GEN_LSB+:JF_GEN_W];
-  wire [   JF_GEN_W-1:0] cmt_gen    = qm_cmt_enq[JF_ENQREP_GEN_LSB+:JF_GEN_W];
+  wire [JF_GEN_W-1:0] take_gen = tree_pop_entry[JF_ENTRY_GEN_LSB+:JF_GEN_W];
+  wire [JF_GEN_W-1:0] cmt_gen = qm_cmt_enq[JF_ENQREP_GEN_LSB+:JF_GEN_W];
 
   // A replace of a queue by its own next descriptor leaves its count alone
   wire take_live = takes && take_gen == queue_gen[take_queue];
@@ -200,8 +200,8 @@ module jf_pifo_inv_chk (
 
   // Queues touched in a cycle are checked a few cycles later, once the head
   // arrival of a commit has reached the push FIFO.
-  logic [JF_QUEUE_AW-1:0] touched       [LAG+1][TOUCH];
-  logic [      TOUCH-1:0] touched_valid [LAG+1];
+  logic [JF_QUEUE_AW-1:0] touched      [LAG+1] [TOUCH];
+  logic [      TOUCH-1:0] touched_valid[LAG+1];
 
   always_comb begin
     touched[0][0]    = qm_cmt_queue;
@@ -241,8 +241,9 @@ module jf_pifo_inv_chk (
   always_comb begin
     one_entry_each = 1'b1;
     for (int t = 0; t < TOUCH; t++) begin
-      if (touched_valid[LAG][t] &&
-          entries_of(touched[LAG][t]) != ((enq_count[touched[LAG][t]] != deq_count[touched[LAG][t]]) ? 1 : 0))
+      if (touched_valid[LAG][t] && entries_of(
+              touched[LAG][t]
+          ) != ((enq_count[touched[LAG][t]] != deq_count[touched[LAG][t]]) ? 1 : 0))
         one_entry_each = 1'b0;
     end
   end

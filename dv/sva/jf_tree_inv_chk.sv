@@ -25,7 +25,7 @@ module jf_tree_inv_chk (
   // ==========================================================================
 
   function automatic int subtree_size(int lvl);
-    int span  = 1;
+    int span = 1;
     int total = 0;
     for (int l = lvl + 1; l < JF_TREE_LEVELS; l++) begin
       span  = span * JF_TREE_WAYS;
@@ -54,18 +54,18 @@ module jf_tree_inv_chk (
   localparam int QG_W     = JF_QUEUE_AW + JF_GEN_W;
   // verilog_format: on
 
-  input logic                   clk;
-  input logic                   rst_n;
-  input logic                   tree_sp_mode;
-  input logic                   tree_op_valid;
-  input logic                   tree_op_ready;
-  input logic [    JF_OP_W-1:0] tree_op_kind;
-  input logic [         EW-1:0] tree_op_entry;
-  input logic [         EW-1:0] tree_pop_entry;
-  input logic                   tree_first_young;
-  input logic [           15:0] tree_count;
-  input logic [     ROOT_W-1:0] root_nodes;
-  input logic [W*CHILD_W-1:0]   child_nodes;
+  input logic clk;
+  input logic rst_n;
+  input logic tree_sp_mode;
+  input logic tree_op_valid;
+  input logic tree_op_ready;
+  input logic [JF_OP_W-1:0] tree_op_kind;
+  input logic [EW-1:0] tree_op_entry;
+  input logic [EW-1:0] tree_pop_entry;
+  input logic tree_first_young;
+  input logic [15:0] tree_count;
+  input logic [ROOT_W-1:0] root_nodes;
+  input logic [W*CHILD_W-1:0] child_nodes;
 
   function automatic logic key_lt(logic [15:0] a, logic [15:0] b, logic sp);
     logic [15:0] diff;
@@ -81,16 +81,16 @@ module jf_tree_inv_chk (
   // Root and the node below its head
   // ==========================================================================
 
-  logic [   EW-1:0] root_entry   [W];
-  logic [    W-1:0] root_valid;
-  logic [   TW-1:0] root_tag     [W];
-  logic [ROOT_CW-1:0] root_count [W];
-  logic [   EW-1:0] below_entry  [W];
-  logic [    W-1:0] below_valid;
-  logic [   EW-1:0] level1_entry [W][W];
-  logic [    W-1:0] level1_valid [W];
-  logic [CHILD_CW-1:0] level1_count [W][W];
-  logic [     15:0] root_total;
+  logic [      EW-1:0] root_entry  [W];
+  logic [       W-1:0] root_valid;
+  logic [      TW-1:0] root_tag    [W];
+  logic [ ROOT_CW-1:0] root_count  [W];
+  logic [      EW-1:0] below_entry [W];
+  logic [       W-1:0] below_valid;
+  logic [      EW-1:0] level1_entry[W] [W];
+  logic [       W-1:0] level1_valid[W];
+  logic [CHILD_CW-1:0] level1_count[W] [W];
+  logic [        15:0] root_total;
 
   always_comb begin
     root_valid = root_nodes[VLD_OFF+:W];
@@ -120,9 +120,9 @@ module jf_tree_inv_chk (
   // Pops
   // ==========================================================================
 
-  wire fire  = tree_op_valid && tree_op_ready;
-  wire takes = fire && (tree_op_kind == JF_OP_POP || tree_op_kind == JF_OP_REPLACE);
-  wire puts  = fire && (tree_op_kind == JF_OP_PUSH || tree_op_kind == JF_OP_REPLACE);
+  wire           fire = tree_op_valid && tree_op_ready;
+  wire           takes = fire && (tree_op_kind == JF_OP_POP || tree_op_kind == JF_OP_REPLACE);
+  wire           puts = fire && (tree_op_kind == JF_OP_PUSH || tree_op_kind == JF_OP_REPLACE);
 
   logic          put_q;
   logic [EW-1:0] put_entry_q;
@@ -140,11 +140,13 @@ module jf_tree_inv_chk (
   always_comb begin
     pop_minimum = 1'b1;
     for (int s = 0; s < W; s++) begin
-      if (root_valid[s] && !(s == 0 && tree_first_young) &&
-          key_lt(root_entry[s][KEY_LSB+:16], tree_pop_entry[KEY_LSB+:16], tree_sp_mode))
+      if (root_valid[s] && !(s == 0 && tree_first_young) && key_lt(
+              root_entry[s][KEY_LSB+:16], tree_pop_entry[KEY_LSB+:16], tree_sp_mode
+          ))
         pop_minimum = 1'b0;
-      if (tree_first_young && below_valid[s] &&
-          key_lt(below_entry[s][KEY_LSB+:16], tree_pop_entry[KEY_LSB+:16], tree_sp_mode))
+      if (tree_first_young && below_valid[s] && key_lt(
+              below_entry[s][KEY_LSB+:16], tree_pop_entry[KEY_LSB+:16], tree_sp_mode
+          ))
         pop_minimum = 1'b0;
     end
   end
@@ -175,16 +177,18 @@ module jf_tree_inv_chk (
     heap_ok     = 1'b1;
     for (int s = 1; s < W; s++) begin
       if (root_valid[s] && !root_valid[s-1]) sorted_ok = 1'b0;
-      if (root_valid[s] && key_lt(root_entry[s][KEY_LSB+:16], root_entry[s-1][KEY_LSB+:16], tree_sp_mode))
+      if (root_valid[s] && key_lt(
+              root_entry[s][KEY_LSB+:16], root_entry[s-1][KEY_LSB+:16], tree_sp_mode
+          ))
         sorted_ok = 1'b0;
     end
     for (int n = 0; n < W; n++) begin
       below_total = '0;
       for (int s = 0; s < W; s++) begin
         below_total = below_total + 16'(level1_valid[n][s]) + 16'(level1_count[n][s]);
-        if (root_count[n] != '0 && s > 0 && level1_valid[n][s] &&
-            (!level1_valid[n][s-1] ||
-             key_lt(level1_entry[n][s][KEY_LSB+:16], level1_entry[n][s-1][KEY_LSB+:16], tree_sp_mode)))
+        if (root_count[n] != '0 && s > 0 && level1_valid[n][s] && (!level1_valid[n][s-1] || key_lt(
+                level1_entry[n][s][KEY_LSB+:16], level1_entry[n][s-1][KEY_LSB+:16], tree_sp_mode
+            )))
           sorted_ok = 1'b0;
       end
       if (root_count[n] != '0 && 16'(root_count[n]) != below_total) counters_ok = 1'b0;
@@ -193,7 +197,9 @@ module jf_tree_inv_chk (
       if (!root_valid[s] && root_count[root_tag[s]] != '0) counters_ok = 1'b0;
       for (int c = 0; c < W; c++) begin
         if (root_valid[s] && root_count[root_tag[s]] != '0 && level1_valid[root_tag[s]][c] &&
-            key_lt(level1_entry[root_tag[s]][c][KEY_LSB+:16], root_entry[s][KEY_LSB+:16], tree_sp_mode))
+            key_lt(
+                level1_entry[root_tag[s]][c][KEY_LSB+:16], root_entry[s][KEY_LSB+:16], tree_sp_mode
+            ))
           heap_ok = 1'b0;
       end
     end
@@ -215,7 +221,7 @@ module jf_tree_inv_chk (
   // Outside SP every key lies within 2^15 - 1 above the root head, which is
   // the smallest key. Under SP the rounds of one class span at most 2^12 - 1.
   logic span_ok;
-  logic [EW-1:0] top_entry [W*(W+1)];
+  logic [EW-1:0] top_entry[W*(W+1)];
   logic [W*(W+1)-1:0] top_valid;
 
   always_comb begin
