@@ -8,7 +8,8 @@ queues
 
 [options]
 mode bmc
-depth 24
+shape: depth 24
+queues: depth 23
 timeout 600
 
 [engines]

@@ -8,7 +8,8 @@ queues
 
 [options]
 mode bmc
-depth 28
+shape: depth 28
+queues: depth 27
 timeout 600
 
 [engines]

@@ -54,7 +54,7 @@ $(FORMAL_DIR)/%.pass: $(FORMAL_SV) $(wildcard formal/*.sby) $(RTL_SOURCES)
 	   for f in $(abspath $(FORMAL_SV) $(FORMAL_RTL) $(FORMAL_INC) $(FORMAL_DIR)/$*/rtl_files.f); do \
 	     echo $$f; done; } > $(FORMAL_DIR)/$*/job.sby
 	@echo "formal: $* ($(formal_sby_$*).sby $(formal_task_$*), depth \
-	  $$(sed -n 's/^depth *//p' formal/$(formal_sby_$*).sby))"
+	  $$(sed -n -e 's/^depth *//p' -e 's/^$(formal_task_$*): *depth *//p' formal/$(formal_sby_$*).sby))"
 	@timeout -k 10 900 $(SBY) -f -d $(FORMAL_DIR)/$*/run $(FORMAL_DIR)/$*/job.sby $(formal_task_$*) \
 	  > $(FORMAL_DIR)/$*/sby.log 2>&1; \
 	if grep -q 'DONE (PASS' $(FORMAL_DIR)/$*/sby.log; then touch $@; echo "PASS formal $*"; \
