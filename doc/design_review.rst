@@ -9,8 +9,9 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and worked only from the requirements and the plan. They traced concrete
 cases through it, including operations that meet on one queue, full queues,
 errors and resets in mid-operation, and recomputed its budgets. A second review
-of the plan added six cases, and design work found two more faults in the
-contract. Each finding below gives the failing case, its severity, the fix or
+of the plan added six cases, design work found two more faults in the
+contract, and the tree's same-cycle head forwarding, which replaced the plan's
+one-bubble rule, was reviewed in the same way. Each finding below gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. Test names are those
 of doc/verification.rst, and each runs under ``make test``.
 
@@ -47,7 +48,7 @@ The first review reported the findings in the table below.
 8  The walker yields to pops and never advances serious  The walker fills a free list of its own.   dr08_walker_progress
 9  Three compare depths follow the next-word    serious  The clamp runs beside the path compare and ``make synth``, see README
    read on the replace path                              its outcome selects the result.
-10 Minima coming up one path pop at one every   serious  Heads computed in the same cycle are       rate_same_path, sr5_sp_subtree_rate
+10 Minima coming up one path pop at one every   serious  Heads computed in the same cycle are       sr5_sp_subtree_rate, open items in 5
    two cycles                                            forwarded between RAM levels, so the tree
                                                          takes one op every cycle.
 11 SRPT keys saturated at 65,535 look behind    minor    Saturation at 2^15 - 1.                    dr11_srpt_saturation
@@ -105,4 +106,32 @@ in the specification and the RTL.
 2  A flush record that waits behind others for  serious  The walker counts waiting records per push  reclaim_full, reclaim_small
    more than 128 pushes compares its 8-bit               FIFO slot instead of storing a stamp.
    stamp the wrong way and stalls the walker
+== ============================================ ======== ========================================== ===================================
+
+5 Review of the tree's head forwarding
+======================================
+
+The same-cycle head forwarding between RAM levels changed the architecture, so
+it was reviewed by a reviewer who had no part in it. No case was found in
+which the tree returns a wrong result. The findings below are open and stand
+in the known-issues list of the README.
+
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  Minima rising up one path through every RAM  major    None yet. A directed stream that places    open
+   level make a four-deep forwarding chain               keys along one path to level 6, with
+   (level 5 to level 2). In 2.4 million cycles           cover points on the chain depth, is
+   of the tree testbench it occurred 0 times,            needed.
+   the three-deep chain 5 times, so the
+   deepest forwarding is not verified
+2  The same-path stream of the tree testbench   moderate None yet. The stream must detect the       open
+   reports an op rate of 1.0 without                     pattern and fail when it is not reached.
+   confirming that it reached the pattern,
+   and the tree is ready in every cycle, so
+   the figure cannot fail
+3  The forwarding path from a level-5 or        serious  None yet. The full tree has not been       open
+   level-6 macro to the level-2 node register            placed. If it fails after placement, the
+   holds 276 ps of slack before placement                forwarded level-3 head is registered.
+   only
 == ============================================ ======== ========================================== ===================================

@@ -578,6 +578,7 @@ tree_op_ready     1     the tree accepts an operation in this cycle
 tree_op_kind      2     PUSH 1, POP 2, REPLACE 3
 tree_op_entry     47    inserted entry {key 46:31, queue 30:17, generation 16:15, index 14:0}
 tree_op_clamp     2     clamp outcome of the inserted key: none 0, low 1, high 2
+tree_op_raw_key   16    inserted key before the clamp, for the path compare
 tree_pop_entry    47    entry that a POP or REPLACE issued in this cycle takes
 ================= ===== ===========================================================
 
