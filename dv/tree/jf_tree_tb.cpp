@@ -134,6 +134,16 @@ class TreeBench {
     note("reset");
   }
 
+  // Policy change without a reset, allowed only on an empty tree
+  void set_mode(bool sp_mode) {
+    if (!model_.empty()) {
+      fail("testbench mode change", "an empty tree", std::to_string(model_.size()) + " entries");
+      return;
+    }
+    sp_mode_ = sp_mode;
+    note(sp_mode ? "mode SP" : "mode modular");
+  }
+
   bool ok() const { return !failed_; }
   bool sp_mode() const { return sp_mode_; }
   size_t size() const { return model_.size(); }
@@ -248,8 +258,8 @@ class TreeBench {
     for (int i = 0; i < cycles && ok(); i++) cycle(nullptr);
   }
 
-  // Offers pops until the tree is empty, then checks the empty state.
-  void drain() {
+  // Offers pops until the tree is empty, then idles settle cycles.
+  void drain(int settle = 3) {
     uint64_t guard = 0;
     while (ok() && !model_.empty()) {
       if (!can_pop()) {
@@ -265,7 +275,7 @@ class TreeBench {
         return;
       }
     }
-    idle(3);
+    idle(settle);
   }
 
   // Pushes until the tree holds target entries.
@@ -829,6 +839,34 @@ static void young_stream(TreeBench &bench, uint64_t seed, bool sp_mode, int cycl
   report(bench, name, seed, start);
 }
 
+// Policy changes on a drained tree with no reset, after zero to three idle
+// cycles, alternating between modular and SP order.
+static void mode_stream(TreeBench &bench, uint64_t seed, int rounds) {
+  bench.start("mode_switch", seed, false);
+  const uint64_t start = bench.now();
+  Random &random       = bench.random();
+  bench.set_classes(0, 3);
+  for (int round = 0; round < rounds && bench.ok(); round++) {
+    bench.set_near_span(random.chance(0.5) ? 4 : 300);
+    const int target = static_cast<int>(random.range(1, std::min(kCapacity, 200)));
+    bench.fill(target, KeyStyle::kMixed);
+    for (int i = 0; i < 200 && bench.ok(); i++) {
+      Offer offer;
+      const uint64_t draw = random.below(3);
+      if (bench.can_pop() && (draw != 0 || !bench.can_push())) {
+        offer = draw == 1 ? bench.pop_offer() : bench.replace_offer(KeyStyle::kMixed);
+      } else if (bench.can_push()) {
+        offer = bench.push_offer(KeyStyle::kMixed);
+      }
+      bench.cycle(offer.kind != kOpNone ? &offer : nullptr);
+    }
+    bench.drain(static_cast<int>(random.range(0, 3)));
+    bench.set_mode(!bench.sp_mode());
+  }
+  bench.drain();
+  report(bench, "mode_switch", seed, start);
+}
+
 // Minima coming up one path. The tree is filled with keys of a high band
 // and then takes pairs of a push and a pop, the push carrying a key just
 // above the last one but below the band. Once the push follows the hole that
@@ -939,6 +977,7 @@ int main(int argc, char **argv) {
   same_path_stream(bench,               seed_base + 11, 4000,   &push_pop_rate);
   young_stream(bench,                   seed_base + 17, false, 200000);
   young_stream(bench,                   seed_base + 18, true,  100000);
+  mode_stream(bench,                    seed_base + 19, 300);
   random_stream(bench, "sp_random",     seed_base + 12, true,  200000, 0.0,  0.5, 0,    nullptr);
   random_stream(bench, "sp_random",     seed_base + 13, true,  200000, 0.0,  0.5, 0,    nullptr);
   random_stream(bench, "sp_reset",      seed_base + 14, true,  100000, 0.1,  0.5, 2500, nullptr);
