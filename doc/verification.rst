@@ -560,7 +560,7 @@ is not reached, when a run fails, crashes or leaves no data file (unless the
 test is listed as a known failure), or when a report line cannot be read. Its
 rules, report script and exclusion list are kept in ``dv/coverage/``. The
 per-file data, the uncovered points and the annotated sources are written to
-``build/coverage/report/``. With ``JOBS=2`` the target took 8 to 10 minutes
+``build/coverage/report/``. With ``JOBS=2`` the target took 7 to 10 minutes
 on a loaded 8-core machine, most of it in the builds.
 
 9.1 Runs
@@ -600,7 +600,7 @@ assignments included. Toggle coverage is not measured. ``jf_pifo_top.v`` and
 9.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` at commit 17fa191, on
+The figures below were measured with ``make coverage`` at commit da6e184, on
 which all 51 runs passed, and count the exclusions of section 9.4 out.
 
 ======== ============== ================
