@@ -41,10 +41,18 @@ formal_task_pifo_preload_cover  :=
 
 SBY ?= sby
 
-.PHONY: formal
+.PHONY: formal formal-run
 
-formal: $(foreach j,$(FORMAL_JOBS),$(FORMAL_DIR)/$(j).pass)
-	@echo "formal: all $(words $(FORMAL_JOBS)) jobs passed"
+formal-run: $(foreach j,$(FORMAL_JOBS),$(FORMAL_DIR)/$(j).pass)
+
+formal:
+	@rm -f $(FORMAL_DIR)/*.pass
+	@$(MAKE) --no-print-directory -k -j $(JOBS) formal-run || true
+	@passed=0; for j in $(FORMAL_JOBS); do \
+	  if [ -f $(FORMAL_DIR)/$$j.pass ]; then passed=$$((passed + 1)); else echo "FAIL formal $$j"; fi; \
+	done; \
+	echo "formal: $$passed of $(words $(FORMAL_JOBS)) jobs passed"; \
+	[ $$passed -eq $(words $(FORMAL_JOBS)) ]
 
 $(FORMAL_DIR)/%.pass: $(FORMAL_SV) $(wildcard formal/*.sby) $(RTL_SOURCES)
 	@rm -rf $(FORMAL_DIR)/$* $@
