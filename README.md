@@ -91,8 +91,8 @@ with the make target that measured it.
 | EDF miss rate above the ideal-EDF model | 0.5 points or less | 1.5 points (missed) | `make test` |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out) | `make coverage` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
-| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | -303 ps (missed) | `make synth` |
-| cells and area, full size with ASAP7 macros | none | 384,925 cells, 821,251 um2 | `make synth` |
+| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | -436 ps (missed) | `make synth` |
+| cells and area, full size with ASAP7 macros | none | 417,157 cells, 824,633 um2 | `make synth` |
 
 ## Known issues
 
@@ -100,10 +100,13 @@ with the make target that measured it.
   9.3 % for an ideal EDF wire, 1.5 points apart against a target of 0.5
   (`fidelity_edf`, run as a known failure). The gap moves between 0.0 and 2.1
   points with the offered load, one packet being 0.1 point.
-- The clock is missed before placement. The worst path (-303 ps) runs from
-  the enqueue replica read of the look-ahead through the tracker's decision to
-  a level-1 register of the tree, and the rank engine's window registers miss
-  by 8 ps (`make synth`).
+- The clock is missed before placement (`make synth`). On the current RTL the
+  worst path (-436 ps) runs from the SP class window registers of the rank
+  engine through the clamp in the tracker to a level-2 register of the tree.
+  The best figure of the two rounds of fixes was -303 ps, on a path from the
+  enqueue replica read of the look-ahead through the tracker's decision to a
+  level-1 register of the tree. Both paths need a stage or a precomputed
+  clamp.
 - The full-size design has not been placed and routed. `make pnr` covers the
   reduced-size build only, so the tree's forwarding path from the level-5 and
   level-6 macros up to the level-2 registers is timed before placement only.
