@@ -64,12 +64,13 @@ PIFO tree of 21,844 entries. The RTL is Verilog-2005, targets ASAP7 at
 The test command used by CI is:
 
 ```
-make lint elab test coverage mutants
+make lint elab test coverage formal mutants
 ```
 
-`.ci/run` installs what it needs and runs it. `make formal` (SymbiYosys
-proofs at the small size), `make synth` (full-size synthesis and timing) and
-`make pnr` (OpenROAD flow on the reduced-size build) run outside CI. The
+`.ci/run` installs what it needs and runs it. `make formal` runs bounded
+SymbiYosys proofs at the small size, each stating its depth. `make synth`
+(full-size synthesis and timing) and `make pnr` (OpenROAD flow on the
+reduced-size build) run outside CI. The
 reduced-size build (`rtl/jf_pifo_small.f`) has 8 queues, 32 descriptors and a
 2-way, 3-level tree, and is the same RTL with other values in
 `rtl/include/jf_params.vh`.
@@ -91,6 +92,7 @@ with the make target that measured it.
 | EDF miss rate above the ideal-EDF model | 0.5 points or less | 1.5 points (missed) | `make test` |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out) | `make coverage` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
+| bounded proofs of the tree and the block, small size | every job | 12 of 12 passed | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | -436 ps (missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 417,157 cells, 824,633 um2 | `make synth` |
 
