@@ -69,11 +69,9 @@ make lint elab test coverage formal mutants
 
 `.ci/run` installs what it needs and runs it. `make formal` runs bounded
 SymbiYosys proofs at the small size, each stating its depth. `make synth`
-(full-size synthesis and timing) and `make pnr` (OpenROAD flow on the
-reduced-size build) run outside CI. The
-reduced-size build (`rtl/jf_pifo_small.f`) has 8 queues, 32 descriptors and a
-2-way, 3-level tree, and is the same RTL with other values in
-`rtl/include/jf_params.vh`.
+(full-size synthesis and timing) and `make pnr PNR_TOP=<unit>` (the OpenROAD
+flow on one unit of the reduced-size build, from one config and one SDC) run
+outside CI.
 
 ## Measured results
 
@@ -109,9 +107,12 @@ with the make target that measured it.
   enqueue replica read of the look-ahead through the tracker's decision to a
   level-1 register of the tree. Both paths need a stage or a precomputed
   clamp.
-- The full-size design has not been placed and routed. `make pnr` covers the
-  reduced-size build only, so the tree's forwarding path from the level-5 and
-  level-6 macros up to the level-2 registers is timed before placement only.
+- The full-size design has not been placed and routed. The reduced-size
+  build synthesizes to 77,875 cells, too large to route on this machine, so
+  `make pnr` lays it out unit by unit. jf_tree, jf_deq and jf_reclaim route
+  with no DRC violation and positive setup and hold slack at both corners.
+  jf_qm, jf_rank, jf_aft and jf_regs have not been laid out, and no gate-level
+  test of the synthesized netlist has run.
 - The four-deep head-forwarding chain of the tree (level 5 to level 2) was not
   reached by any test, and the three-deep chain only 5 times in 2.4 million
   cycles, so the deepest forwarding is verified by reading and by the bound
