@@ -762,7 +762,7 @@ void Model::process_tree_op() {
         s.last_pop_live  = true;
         recent_frees_.push_back({cycle_, 1});
         took_last = s.fifo.empty();
-        if (record_pops) pop_log.push_back(PopRecord{cycle_, q, d.handle, key, best_class});
+        if (record_pops) pop_log.push_back(PopRecord{cycle_, q, d.handle, key, best_class, taken.inserted});
       }
     }
     bool waiting = !arrivals_.empty() && arrivals_.front().commit_cycle + 2 <= cycle_;
@@ -1110,9 +1110,9 @@ void Model::credit_step() {
     if (!v.ok) continue;
     v.history.push_back(v.balance);
     if (v.history.size() > HISTORY_DEPTH) v.history.pop_front();
-    if (pop_now_ && v.balance <= 0) v.ok = false;
+    if (pop_now_ && !credit_grants(v.balance)) v.ok = false;
     int64_t debit = debit_history_[v.delay];
-    v.balance     = std::min<int64_t>(v.balance + returned, credit_limit_) - debit;
+    v.balance     = credit_next(v.balance, returned, credit_limit_, debit);
     if (v.balance < CREDIT_FLOOR) v.ok = false;
     any_ok = any_ok || v.ok;
   }

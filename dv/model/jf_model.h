@@ -161,6 +161,13 @@ struct RspFields {
 
 RspFields decode_rsp(uint64_t data);
 
+// Credit rule. A pop is granted while the balance is above zero, and a
+// return is capped at the limit before the debit of the same cycle.
+inline bool credit_grants(int64_t balance) { return balance > 0; }
+inline int64_t credit_next(int64_t balance, int64_t returned, int64_t limit, int64_t debit) {
+  return (balance + returned < limit ? balance + returned : limit) - debit;
+}
+
 // Modular order helpers
 bool key_less(uint32_t a, uint32_t b, bool sp);
 int32_t sdiff16(uint32_t a, uint32_t b);
@@ -447,6 +454,14 @@ public:
   int      best_visible_class() const;
   uint32_t credit_limit() const { return credit_limit_; }
 
+  // Debit delays, in cycles after the pop, that have matched the block
+  std::vector<int> debit_delays() const {
+    std::vector<int> delays;
+    for (const CreditVariant &v : credit_variants_)
+      if (v.ok) delays.push_back(v.delay);
+    return delays;
+  }
+
   // Log of live pops for fidelity figures
   struct PopRecord {
     uint64_t cycle;
@@ -454,6 +469,7 @@ public:
     uint32_t handle;
     uint32_t key;
     int      best_class;
+    uint64_t inserted;
   };
   struct SentRecord {
     uint64_t cycle;

@@ -166,9 +166,8 @@ void Harness::assert_reset_now(int low_cycles) {
   axi_write_.reset();
   axi_read_.reset();
   mac_due_.clear();
-  mac_line_.clear();
+  mac_wire_.clear();
   mac_pool_ = 0;
-  mac_budget_ = 0;
   prev_rsp_hold_ = prev_deq_hold_ = prev_b_hold_ = prev_r_hold_ = false;
 }
 
@@ -413,32 +412,53 @@ void Harness::drive() {
   top_->s_axil_rready  = drive_rready_;
 }
 
+MacPacket mac_packet(uint32_t queue, uint32_t handle, uint32_t length, uint64_t accept_cycle) {
+  return MacPacket{queue, handle, length, units_of(length), accept_cycle,
+                   double(std::max<uint32_t>(length, 64))};
+}
+
+void MacWire::clear() {
+  line_.clear();
+  budget_ = 0;
+}
+
+uint32_t MacWire::drain(double bytes_per_cycle, uint64_t cycle,
+                        std::vector<Departure> *departures) {
+  uint32_t units = 0;
+  if (line_.empty()) {
+    budget_ = 0;
+    return 0;
+  }
+  budget_ += bytes_per_cycle;
+  while (!line_.empty() && budget_ >= line_.front().bytes_left) {
+    budget_ -= line_.front().bytes_left;
+    MacPacket done = line_.front();
+    line_.pop_front();
+    units += done.units;
+    if (departures)
+      departures->push_back(Departure{done.queue, done.handle, done.accept_cycle, cycle});
+  }
+  if (line_.empty()) budget_ = 0;
+  return units;
+}
+
+uint32_t mac_credit_strobe(uint64_t &pool) {
+  uint32_t count = uint32_t(std::min<uint64_t>(pool, 255));
+  pool -= count;
+  return count;
+}
+
 void Harness::mac_cycle() {
   if (knobs.mac_mode == MAC_RATE) {
-    if (mac_line_.empty()) {
-      mac_budget_ = 0;
-    } else {
-      mac_budget_ += knobs.mac_bytes_cycle;
-      while (!mac_line_.empty() && mac_budget_ >= mac_line_.front().bytes_left) {
-        mac_budget_ -= mac_line_.front().bytes_left;
-        MacPacket done = mac_line_.front();
-        mac_line_.pop_front();
-        mac_pool_ += done.units;
-        if (record_departures)
-          departures.push_back(Departure{done.queue, done.handle, done.accept_cycle, cycle});
-      }
-      if (mac_line_.empty()) mac_budget_ = 0;
-    }
+    mac_pool_ += mac_wire_.drain(knobs.mac_bytes_cycle, cycle,
+                                 record_departures ? &departures : nullptr);
   } else if (knobs.mac_mode == MAC_DELAY) {
     while (!mac_due_.empty() && mac_due_.front().first <= cycle) {
       mac_pool_ += mac_due_.front().second;
       mac_due_.pop_front();
     }
   }
-  if (mac_pool_ > 0 && init_done_) {
-    mac_count_now_ = uint32_t(std::min<uint64_t>(mac_pool_, 255));
-    mac_pool_ -= mac_count_now_;
-  }
+  if (init_done_) mac_count_now_ = mac_credit_strobe(mac_pool_);
 }
 
 Harness::Sample Harness::sample() {
@@ -615,9 +635,7 @@ void Harness::post(const Sample &s) {
       if (!mac_due_.empty() && mac_due_.back().first > due) due = mac_due_.back().first;
       mac_due_.push_back({due, units});
     } else if (knobs.mac_mode == MAC_RATE) {
-      uint64_t accept = 0;
-      mac_line_.push_back(MacPacket{f.queue, f.handle, f.length, units, accept,
-                                    double(std::max<uint32_t>(f.length, 64))});
+      mac_wire_.push(mac_packet(f.queue, f.handle, f.length, 0));
     }
   }
 
@@ -728,7 +746,9 @@ int main(int argc, char **argv) {
   std::string test;
   uint64_t seed   = 1;
   uint64_t cycles = 0;
+  std::string workload;
   for (int i = 1; i < argc; i++) {
+    if (!strncmp(argv[i], "+workload=", 10)) workload = argv[i] + 10;
     if (!strncmp(argv[i], "+test=", 6)) test = argv[i] + 6;
     if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
     if (!strncmp(argv[i], "+cycles=", 8)) cycles = strtoull(argv[i] + 8, nullptr, 0);
@@ -744,7 +764,8 @@ int main(int argc, char **argv) {
     return 1;
   }
   jf::Harness harness(argc, argv, test, seed);
-  harness.cycles_arg = cycles;
+  harness.cycles_arg   = cycles;
+  harness.workload_arg = workload;
   printf("INFO test %s seed %llu build %s\n", test.c_str(), (unsigned long long)seed,
          jf::SMALL_BUILD ? "small" : "full");
   found->second(harness);

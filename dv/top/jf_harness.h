@@ -97,6 +97,27 @@ struct Departure {
   uint64_t done_cycle;
 };
 
+MacPacket mac_packet(uint32_t queue, uint32_t handle, uint32_t length, uint64_t accept_cycle);
+
+// Transmit FIFO and wire of the MAC model. The fidelity test replays its
+// reference schedulers through this same class.
+class MacWire {
+public:
+  void clear();
+  void push(const MacPacket &packet) { line_.push_back(packet); }
+  bool idle() const { return line_.empty(); }
+
+  // Drains one cycle and returns the units of the packets that left
+  uint32_t drain(double bytes_per_cycle, uint64_t cycle, std::vector<Departure> *departures);
+
+private:
+  std::deque<MacPacket> line_;
+  double budget_ = 0;
+};
+
+// Credit strobe of one cycle, at most 255 units taken from the pool
+uint32_t mac_credit_strobe(uint64_t &pool);
+
 // ============================================================================
 // Harness
 // ============================================================================
@@ -170,6 +191,7 @@ public:
   Vjf_pifo_top *dut() { return top_; }
   bool enq_fired_now = false;
   uint64_t cycles_arg = 0;
+  std::string workload_arg;
 
 private:
   struct Sample {
@@ -226,8 +248,7 @@ private:
 
   // MAC model
   std::deque<std::pair<uint64_t, uint32_t>> mac_due_;
-  std::deque<MacPacket> mac_line_;
-  double mac_budget_ = 0;
+  MacWire mac_wire_;
   uint64_t mac_pool_ = 0;
   uint32_t mac_count_now_ = 0;
 
