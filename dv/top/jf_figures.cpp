@@ -240,10 +240,11 @@ struct FidelityWorkload {
 };
 
 static bool load_workload(Harness &h, FidelityWorkload &w) {
-  const char *path = "dv/tests/cases/fidelity_10q_1000p.txt";
+  std::string path = h.workload_arg.empty() ? "dv/tests/cases/fidelity_10q_1000p.txt"
+                                            : h.workload_arg;
   std::ifstream in(path);
   if (!in) {
-    h.fail("cannot read %s", path);
+    h.fail("cannot read %s", path.c_str());
     return false;
   }
   std::string line;
@@ -319,60 +320,311 @@ JF_TEST(fidelity_sp) {
   if (inversions != 0) h.fail("SP priority inversions on the fidelity workload");
 }
 
-JF_TEST(fidelity_edf) {
-  FidelityWorkload w;
-  if (!load_workload(h, w)) return;
-  run_workload(h, w, POL_EDF);
+// ============================================================================
+// EDF fidelity
+// ============================================================================
 
+// One accepted packet of the block's run. The deadline is exact, and the tick
+// key is the block's EDF key before it is cut to 16 bits.
+struct EdfPacket {
+  uint64_t accept_cycle;
+  uint32_t queue;
+  uint32_t length;
+  uint64_t deadline_ns;
+  uint64_t tick_key;
+};
+
+// A scheduler that takes the place of the block in the replay. The ideal-EDF
+// model is the first row of edf_schedulers().
+struct EdfScheduler {
+  const char *name;
+  bool        ticks;        // orders by the tick key, not the exact deadline
+  uint32_t    visible;      // cycles from acceptance until a pop can take the packet
+  bool        heads;        // only the oldest packet of each queue can be taken
+  uint32_t    refill;       // cycles until the next packet of a popped queue can be taken
+  bool        later_ties;   // equal keys go to the later arrival
+  uint32_t    debit_delay;  // cycles from the pop decision to the debit
+  uint32_t    wire_delay;   // cycles from the pop decision to the transmit FIFO
+};
+
+// Replays the accepted packets through the harness's MAC model and credit
+// rule with the scheduler in place of the block. Returns the cycle in which
+// each packet left the wire, or nothing when the wire did not drain.
+static std::vector<uint64_t> replay_edf(const std::vector<EdfPacket> &packets,
+                                        const EdfScheduler &s, uint32_t queues, int64_t limit,
+                                        double bytes_per_cycle) {
+  std::vector<uint64_t> done(packets.size(), 0);
+  std::vector<std::deque<size_t>> backlog(queues);
+  std::vector<uint64_t> refilled(queues, 0);
+  std::deque<std::pair<uint64_t, size_t>> to_wire;
+  std::deque<std::pair<uint64_t, int64_t>> debits;
+  std::vector<Departure> left;
+  MacWire wire;
+  uint64_t pool    = 0;
+  int64_t  balance = limit;
+  size_t   next = 0, finished = 0;
+
+  auto before = [&](size_t a, size_t b) {
+    uint64_t key_a = s.ticks ? packets[a].tick_key : packets[a].deadline_ns;
+    uint64_t key_b = s.ticks ? packets[b].tick_key : packets[b].deadline_ns;
+    if (key_a != key_b) return key_a < key_b;
+    return s.later_ties ? packets[a].accept_cycle > packets[b].accept_cycle
+                        : packets[a].accept_cycle < packets[b].accept_cycle;
+  };
+
+  uint64_t cycle = packets.front().accept_cycle;
+  uint64_t stop  = cycle + 10000000;
+  for (; finished < packets.size() && cycle < stop; cycle++) {
+    // Wire and credit strobe
+    left.clear();
+    pool += wire.drain(bytes_per_cycle, cycle, &left);
+    int64_t returned = mac_credit_strobe(pool);
+    for (const Departure &d : left) {
+      done[d.handle] = d.done_cycle;
+      finished++;
+    }
+
+    // Acceptance
+    while (next < packets.size() && packets[next].accept_cycle <= cycle) {
+      backlog[packets[next].queue].push_back(next);
+      next++;
+    }
+
+    // Pop decision
+    if (credit_grants(balance)) {
+      size_t best = packets.size();
+      for (uint32_t q = 0; q < queues; q++) {
+        if (s.heads && refilled[q] > cycle) continue;
+        for (size_t i : backlog[q]) {
+          if (packets[i].accept_cycle + s.visible > cycle) break;
+          if (best == packets.size() || before(i, best)) best = i;
+          if (s.heads) break;
+        }
+      }
+      if (best < packets.size()) {
+        std::deque<size_t> &list = backlog[packets[best].queue];
+        list.erase(std::find(list.begin(), list.end(), best));
+        refilled[packets[best].queue] = cycle + s.refill;
+        debits.push_back({cycle + s.debit_delay, units_of(packets[best].length)});
+        to_wire.push_back({cycle + s.wire_delay, best});
+      }
+    }
+
+    // Transmit FIFO and debit
+    while (!to_wire.empty() && to_wire.front().first <= cycle) {
+      const EdfPacket &p = packets[to_wire.front().second];
+      wire.push(mac_packet(p.queue, uint32_t(to_wire.front().second), p.length, p.accept_cycle));
+      to_wire.pop_front();
+    }
+    int64_t debit = 0;
+    while (!debits.empty() && debits.front().first <= cycle) {
+      debit += debits.front().second;
+      debits.pop_front();
+    }
+    balance = credit_next(balance, returned, limit, debit);
+  }
+  if (finished < packets.size()) done.clear();
+  return done;
+}
+
+// Steps from the ideal-EDF model towards the block, each adding one rule of
+// the block to the one before, then each rule alone. `visible`, `wire` and
+// `debit` are the block's measured values.
+static std::vector<EdfScheduler> edf_schedulers(uint32_t visible, uint32_t wire, uint32_t debit) {
+  return {
+      {"ideal", false, 0, false, 0, false, 0, 0},
+      {"step1_ticks", true, 0, false, 0, false, 0, 0},
+      {"step2_visible", true, visible, false, 0, false, 0, 0},
+      {"step3_queue_fifo", true, visible, true, 1, false, 0, 0},
+      {"step4_young_refill", true, visible, true, 2, false, 0, 0},
+      {"step5_wire", true, visible, true, 2, false, 0, wire},
+      {"step6_debit", true, visible, true, 2, false, debit, wire},
+      {"step7_later_ties", true, visible, true, 2, true, debit, wire},
+      {"alone_visible", false, visible, false, 0, false, 0, 0},
+      {"alone_queue_fifo", false, 0, true, 1, false, 0, 0},
+      {"alone_young_refill", false, 0, true, 2, false, 0, 0},
+      {"alone_wire", false, 0, false, 0, false, 0, wire},
+      {"alone_debit", false, 0, false, 0, false, debit, 0},
+      {"ticks_later_ties", true, 0, false, 0, true, 0, 0},
+  };
+}
+
+// Misses of a departure list against the exact deadlines, or against the
+// deadlines of the tick keys
+static uint64_t edf_misses(const Harness &h, const std::vector<EdfPacket> &packets,
+                           const std::vector<uint64_t> &done, bool ticks = false) {
+  uint64_t misses = 0;
+  for (size_t i = 0; i < packets.size(); i++) {
+    uint64_t deadline = ticks ? packets[i].tick_key << 6 : packets[i].deadline_ns;
+    if (ns_at(h, done[i]) > deadline) misses++;
+  }
+  return misses;
+}
+
+// Work-conserving wire that sends the earliest exact deadline the moment it
+// frees, with no transmit FIFO and no decision lag
+static uint64_t wire_edf_misses(const Harness &h, const std::vector<EdfPacket> &packets) {
   struct Job {
     uint64_t arrival_ns;
     uint64_t deadline_ns;
     double   service_ns;
-    uint32_t handle;
   };
-  std::vector<Job> jobs(w.packets.size());
-  for (auto &s : h.model().sent_log) {
-    if (s.handle >= jobs.size()) continue;
-    uint64_t arrival = ns_at(h, s.accept_cycle);
-    uint64_t key     = (arrival >> 6) + w.budget[s.queue];
-    jobs[s.handle]   = Job{arrival, key << 6, std::max<uint32_t>(s.length, 64) / 25.0, s.handle};
-  }
-  uint64_t dut_miss = 0;
-  for (auto &d : h.departures) {
-    if (d.handle >= jobs.size()) continue;
-    if (ns_at(h, d.done_cycle) > jobs[d.handle].deadline_ns) dut_miss++;
-  }
-
-  // Ideal EDF: a work-conserving wire that always sends the earliest deadline
-  std::vector<Job> by_arrival = jobs;
-  std::sort(by_arrival.begin(), by_arrival.end(),
-            [](const Job &a, const Job &b) { return a.arrival_ns < b.arrival_ns; });
+  std::vector<Job> jobs;
+  for (const EdfPacket &p : packets)
+    jobs.push_back(
+        Job{ns_at(h, p.accept_cycle), p.deadline_ns, std::max<uint32_t>(p.length, 64) / 25.0});
   auto later = [](const Job &a, const Job &b) {
-    return a.deadline_ns != b.deadline_ns ? a.deadline_ns > b.deadline_ns : a.arrival_ns > b.arrival_ns;
+    return a.deadline_ns != b.deadline_ns ? a.deadline_ns > b.deadline_ns
+                                          : a.arrival_ns > b.arrival_ns;
   };
   std::priority_queue<Job, std::vector<Job>, decltype(later)> ready(later);
-  double now = 0;
-  size_t next = 0;
-  uint64_t ideal_miss = 0;
-  while (next < by_arrival.size() || !ready.empty()) {
-    if (ready.empty() && double(by_arrival[next].arrival_ns) > now) now = double(by_arrival[next].arrival_ns);
-    while (next < by_arrival.size() && double(by_arrival[next].arrival_ns) <= now)
-      ready.push(by_arrival[next++]);
+  double   now    = 0;
+  size_t   next   = 0;
+  uint64_t misses = 0;
+  while (next < jobs.size() || !ready.empty()) {
+    if (ready.empty() && double(jobs[next].arrival_ns) > now) now = double(jobs[next].arrival_ns);
+    while (next < jobs.size() && double(jobs[next].arrival_ns) <= now) ready.push(jobs[next++]);
     Job job = ready.top();
     ready.pop();
     now += job.service_ns;
-    if (now > double(job.deadline_ns)) ideal_miss++;
+    if (now > double(job.deadline_ns)) misses++;
+  }
+  return misses;
+}
+
+JF_TEST(fidelity_edf) {
+  FidelityWorkload w;
+  if (!load_workload(h, w)) return;
+  run_workload(h, w, POL_EDF);
+  const size_t count = w.packets.size();
+
+  // Arrival log of the block's run, in acceptance order
+  std::vector<const Model::SentRecord *> sent(count, nullptr);
+  for (const Model::SentRecord &s : h.model().sent_log) {
+    if (s.handle >= count || sent[s.handle]) {
+      h.fail("handle %u sent twice or outside the workload", s.handle);
+      return;
+    }
+    sent[s.handle] = &s;
+  }
+  std::vector<const Model::PopRecord *> popped(count, nullptr);
+  for (const Model::PopRecord &p : h.model().pop_log)
+    if (p.handle < count) popped[p.handle] = &p;
+  std::vector<uint64_t> block_done(count, 0);
+  for (const Departure &d : h.departures)
+    if (d.handle < count && !block_done[d.handle]) block_done[d.handle] = d.done_cycle;
+  for (size_t i = 0; i < count; i++) {
+    if (!sent[i] || !popped[i] || !block_done[i]) {
+      h.fail("packet %zu of the workload was not popped, sent and transmitted", i);
+      return;
+    }
+  }
+  std::vector<size_t> order(count);
+  for (size_t i = 0; i < count; i++) order[i] = i;
+  std::sort(order.begin(), order.end(),
+            [&](size_t a, size_t b) { return sent[a]->accept_cycle < sent[b]->accept_cycle; });
+  std::vector<EdfPacket> packets;
+  std::vector<uint64_t>  done;
+  for (size_t i : order) {
+    const Model::SentRecord &s = *sent[i];
+    uint64_t arrival           = ns_at(h, s.accept_cycle);
+    uint64_t budget            = w.budget[s.queue];
+    packets.push_back(
+        EdfPacket{s.accept_cycle, s.queue, s.length, arrival + (budget << 6), (arrival >> 6) + budget});
+    done.push_back(block_done[i]);
   }
 
-  double dut_rate   = 100.0 * double(dut_miss) / double(jobs.size());
-  double ideal_rate = 100.0 * double(ideal_miss) / double(jobs.size());
-  char line[200];
+  // Block timing seen in the run: acceptance to visible for head arrivals,
+  // pop decision to dequeue transfer, and the debit delay that matched
+  std::vector<uint64_t> head_visible, wire_lag;
+  std::vector<uint64_t> last_pop(w.cls.size(), UINT64_MAX);
+  std::vector<size_t> by_pop = order;
+  std::sort(by_pop.begin(), by_pop.end(),
+            [&](size_t a, size_t b) { return popped[a]->cycle < popped[b]->cycle; });
+  for (size_t i : by_pop) {
+    const Model::PopRecord &p = *popped[i];
+    if (p.inserted != last_pop[p.queue]) head_visible.push_back(p.inserted + 2 - sent[i]->accept_cycle);
+    last_pop[p.queue] = p.cycle;
+    wire_lag.push_back(sent[i]->cycle - p.cycle);
+  }
+  std::sort(head_visible.begin(), head_visible.end());
+  std::sort(wire_lag.begin(), wire_lag.end());
+  std::vector<int> delays = h.model().debit_delays();
+  uint32_t visible = uint32_t(head_visible.front());
+  uint32_t lag     = uint32_t(wire_lag[wire_lag.size() / 2]);
+  uint32_t debit   = delays.empty() ? 2 : uint32_t(delays.back());
+  std::string delay_list;
+  for (int d : delays) delay_list += (delay_list.empty() ? "" : ",") + std::to_string(d);
+  uint64_t clamps = 0;
+  for (const char *name : {"clamp_low", "clamp_high"})
+    if (h.model().cover.count(name)) clamps += h.model().cover.at(name);
+  char line[300];
   snprintf(line, sizeof(line),
-           "edf_deadline_miss workload=fidelity block_percent=%.2f ideal_percent=%.2f "
-           "difference_points=%.2f",
-           dut_rate, ideal_rate, dut_rate - ideal_rate);
+           "edf_block_timing workload=fidelity head_visible_cycles=%llu..%llu "
+           "pop_to_wire_cycles=%llu..%llu matching_debit_delays=%s clamps=%llu",
+           (unsigned long long)head_visible.front(), (unsigned long long)head_visible.back(),
+           (unsigned long long)wire_lag.front(), (unsigned long long)wire_lag.back(),
+           delay_list.c_str(), (unsigned long long)clamps);
   h.metric(line);
-  if (dut_rate - ideal_rate > 0.5) h.fail("EDF miss rate more than 0.5 points above ideal EDF");
+
+  // Pops of the block that took a packet while one with a smaller key was
+  // accepted but not yet visible, and pops with another visible entry of an
+  // equal key, accepted earlier or later
+  uint64_t smaller_unseen = 0, equal_earlier = 0, equal_later = 0;
+  for (size_t a = 0; a < count; a++) {
+    uint64_t t = popped[order[a]]->cycle;
+    bool unseen = false, earlier = false, later = false;
+    for (size_t b = 0; b < count; b++) {
+      const Model::PopRecord &f = *popped[order[b]];
+      if (b == a || packets[b].accept_cycle > t || f.cycle <= t) continue;
+      if (packets[b].tick_key < packets[a].tick_key) unseen = true;
+      if (packets[b].tick_key == packets[a].tick_key && f.inserted + 2 <= t)
+        (b < a ? earlier : later) = true;
+    }
+    smaller_unseen += unseen;
+    equal_earlier += earlier;
+    equal_later += later && !earlier;
+  }
+  snprintf(line, sizeof(line),
+           "edf_block_pops workload=fidelity smaller_key_not_visible=%llu "
+           "equal_key_earlier_arrival_waits=%llu equal_key_only_later_arrivals_wait=%llu",
+           (unsigned long long)smaller_unseen, (unsigned long long)equal_earlier,
+           (unsigned long long)equal_later);
+  h.metric(line);
+
+  // Block against the ideal-EDF model and its variants
+  auto percent = [&](uint64_t misses) { return 100.0 * double(misses) / double(count); };
+  double block = percent(edf_misses(h, packets, done));
+  double ideal = 0;
+  for (const EdfScheduler &s : edf_schedulers(visible, lag, debit)) {
+    std::vector<uint64_t> model_done =
+        replay_edf(packets, s, uint32_t(w.cls.size()), FIDELITY_CREDITS, h.knobs.mac_bytes_cycle);
+    if (model_done.empty()) {
+      h.fail("the %s scheduler did not drain the wire", s.name);
+      return;
+    }
+    double rate = percent(edf_misses(h, packets, model_done));
+    if (std::string(s.name) == "ideal") ideal = rate;
+    size_t same = 0;
+    for (size_t i = 0; i < count; i++) same += model_done[i] == done[i];
+    snprintf(line, sizeof(line),
+             "edf_model_variant workload=fidelity model=%s miss_percent=%.2f "
+             "block_minus_model=%.2f same_departure_cycle=%zu tick_deadline_miss_percent=%.2f",
+             s.name, rate, block - rate, same, percent(edf_misses(h, packets, model_done, true)));
+    h.metric(line);
+  }
+  double wire = percent(wire_edf_misses(h, packets));
+  snprintf(line, sizeof(line), "edf_block_tick_deadlines workload=fidelity miss_percent=%.2f",
+           percent(edf_misses(h, packets, done, true)));
+  h.metric(line);
+  snprintf(line, sizeof(line),
+           "edf_deadline_miss workload=fidelity block_percent=%.2f ideal_model_percent=%.2f "
+           "difference_points=%.2f wire_percent=%.2f wire_difference_points=%.2f",
+           block, ideal, block - ideal, wire, block - wire);
+  h.metric(line);
+  if (block - ideal > 0.5)
+    h.fail("EDF miss rate %.2f percent, %.2f points above the ideal-EDF model (target 0.5)",
+           block, block - ideal);
 }
 
 }  // namespace jf

@@ -96,3 +96,37 @@ top-long: $(BUILD)/top/small/Vjf_top
 	  if [ $$? -eq 0 ] && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then echo "PASS $$t seed $$s"; \
 	  else echo "FAIL $$t seed $$s, log in $$log"; failed=$$((failed + 1)); fi; done; done; \
 	  [ $$failed -eq 0 ]
+
+# ============================================================================
+# EDF fidelity sweep, outside continuous integration
+# ============================================================================
+
+# Runs fidelity_edf on workloads generated with other seeds and loads, and
+# prints each run and the mean of every figure per load. A run that stops,
+# prints no figure or reports an error other than the miss-rate verdict fails.
+FIDELITY_SEEDS ?= $(shell seq 1 10)
+FIDELITY_LOADS ?= 1.2 1.3 1.43 1.6
+
+.PHONY: fidelity-sweep
+fidelity-sweep: $(BUILD)/top/full/Vjf_top
+	@mkdir -p $(BUILD)/top/sweep
+	@failed=0; for load in $(FIDELITY_LOADS); do for s in $(FIDELITY_SEEDS); do \
+	  run=$(BUILD)/top/sweep/load$$load.seed$$s; \
+	  python3 dv/top/gen_fidelity.py --seed $$s --load $$load --output $$run.txt; \
+	  $(BUILD)/top/full/Vjf_top +test=fidelity_edf +seed=1 +workload=$$run.txt \
+	    +verilator+rand+reset+2 +verilator+seed+1 > $$run.log 2>&1; \
+	  if ! grep -q '^METRIC edf_deadline_miss' $$run.log || \
+	     grep '^ERROR' $$run.log | grep -qv 'EDF miss rate'; then \
+	    echo "FAIL load $$load seed $$s, log in $$run.log"; failed=$$((failed + 1)); continue; fi; \
+	  awk -v load=$$load -v seed=$$s '/^METRIC edf_deadline_miss/ { \
+	      for (i = 3; i <= NF; i++) { split($$i, v, "="); f[v[1]] = v[2] } } \
+	    /^METRIC edf_model_variant/ { split($$4, m, "="); split($$5, r, "="); f[m[2]] = r[2] } \
+	    END { printf "SWEEP load=%s seed=%s block=%s ideal=%s wire=%s", load, seed, \
+	      f["block_percent"], f["ideal_model_percent"], f["wire_percent"]; \
+	      for (k in f) if (k ~ /^(step|alone|ticks_)/) printf " %s=%s", k, f[k]; print "" }' $$run.log; \
+	  done; done | tee $(BUILD)/top/sweep/summary.txt; \
+	  awk '{ split($$2, l, "="); n[l[2]]++; for (i = 4; i <= NF; i++) { split($$i, v, "="); \
+	      s[l[2] " " v[1]] += v[2] } } \
+	    END { for (k in s) { split(k, p, " "); printf "MEAN load=%s %s=%.2f\n", p[1], p[2], \
+	      s[k] / n[p[1]] } }' $(BUILD)/top/sweep/summary.txt | sort; \
+	  [ $$failed -eq 0 ] && [ -s $(BUILD)/top/sweep/summary.txt ]
