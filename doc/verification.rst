@@ -102,7 +102,8 @@ File                                      Content
 ``dv/sva/jf_qm_mon.sv``                   per-queue commit monitor, bound to
                                           jf_qm
 ``dv/tests/cases/fidelity_10q_1000p.txt`` fidelity workload (generated)
-``dv/top/rules.mk``                       builds, test list and figure summary
+``dv/top/rules.mk``                       builds, test list, figure summary and
+                                          fidelity sweep
 ========================================= ======================================
 
 2.1 Builds
@@ -413,16 +414,18 @@ latency_idle                both   one beat at a time on an idle port, 20
 fidelity_sp                 full   the fidelity workload under SP, counting
                                    pops whose class is above the best class
                                    visible in the tree
-fidelity_edf                full   the fidelity workload under EDF against an
-                                   ideal EDF wire fed with the same arrivals
+fidelity_edf                full   the fidelity workload under EDF against the
+                                   ideal-EDF model of section 6.1, with the
+                                   model variants of section 6.2
 =========================== ====== =============================================
 
 The fidelity workload is ``dv/tests/cases/fidelity_10q_1000p.txt``, written by
 ``dv/top/gen_fidelity.py`` with its default arguments. Its ten queues have
 classes 0 to 7 and EDF budgets of 16 to 200 ticks, and 1,000 packets of 64 to
 1,500 bytes arrive in bursts at 1.43 times the line rate, the load at which
-the ideal EDF misses about 10 percent of deadlines. The MAC model drains
+the ideal-EDF model misses 7.5 percent of deadlines. The MAC model drains
 25 bytes per nanosecond, and CREDIT_LIMIT is 64 units, a 4 KB transmit FIFO.
+``+workload=<file>`` runs either fidelity test on another workload file.
 
 5 Cover points
 ==============
@@ -490,7 +493,10 @@ one subtree
 latency on an idle port, cycles            16          11        latency_idle
 largest latency over all top-level tests   none        34,374    every test
 SP priority inversions, fidelity workload  0           0         fidelity_sp
-EDF miss rate above ideal EDF, points      0.5         1.5       fidelity_edf
+EDF miss rate above the ideal-EDF model,   0.5         2.3       fidelity_edf
+points
+EDF miss rate above a work-conserving EDF  none        2.4       fidelity_edf
+wire, points
 longest run of WFQ queue A against B       3           1         sr2_wfq_alternate
 walk of 1,988 entries at 0.999 pops per    none        1,999     dr08_walker_progress
 cycle, cycles
@@ -502,10 +508,146 @@ The decision rates hold for each of the five policies, which ``make test``
 prints on separate lines. (1) The same-path stream does not confirm that it
 reached the pattern, and the tree is ready in every cycle, so this figure
 cannot fail. It is kept as a measurement only. A rate of 0.995 or more over the measured window
-counts as one pop per cycle. The EDF figure is 10.8 percent for the block
-against 9.3 percent for the ideal wire, so it misses its target (section 7).
-The largest latency comes from ``corner_all_queues``, where 32,768
-descriptors wait behind a held dequeue stream.
+counts as one pop per cycle. The EDF figures were measured by
+``fidelity_edf`` at commit 73503fb, run alone through its result target of
+``make test``, and are explained in section 6.1. The largest latency comes
+from ``corner_all_queues``, where 32,768 descriptors wait behind a held
+dequeue stream.
+
+6.1 EDF fidelity
+----------------
+
+The EDF target is set against the ideal-EDF model. The model takes the place
+of the block in the same harness, and ``fidelity_edf`` runs it as a replay of
+the block's run. Every accepted packet of the workload is logged with its
+acceptance cycle, queue and length, and the log is fed through the MAC model
+class of the harness and the credit rule of the reference model, so the wire,
+the credit strobe, the balance and CREDIT_LIMIT are the same code as in the
+block's run. The model differs from the block in the rules below.
+
+* A packet can be taken from its acceptance cycle on.
+* In every cycle in which the credit rule grants a pop (balance above zero,
+  interface specification, section 4.2), the model takes the packet with the
+  earliest exact deadline among all packets accepted and not yet taken. Ties
+  go to the earlier acceptance. The order within a queue does not restrict it.
+* The packet enters the transmit FIFO and its units are debited in the
+  decision cycle.
+
+The deadline of a packet is ``time_ns`` of its acceptance cycle plus 64 ns
+times the budget of its queue. A packet misses its deadline when the cycle in
+which its last byte leaves the wire starts after the deadline. The block and
+every model are judged against these exact deadlines. The work-conserving EDF
+wire is printed as a second figure. It sends the packet with the earliest
+exact deadline the moment the wire frees, in continuous time, with no
+transmit FIFO and no decision lag.
+
+The figures on the fidelity workload are listed below.
+
+================================ ================= ===========================
+Scheduler                        Missed, percent   Block above it, points
+================================ ================= ===========================
+block                            9.8               none
+ideal-EDF model                  7.5               2.3
+work-conserving EDF wire         7.4               2.4
+================================ ================= ===========================
+
+Against the deadlines of the 64 ns tick keys (``key`` times 64 ns), the
+criterion of the earlier comparison with the wire, the block misses 10.8
+percent and the ideal-EDF model 9.2 percent. The target is missed either way.
+
+6.2 Causes of the EDF gap
+-------------------------
+
+``fidelity_edf`` measures the block's timing in its own run and prints one
+``edf_model_variant`` line for each variant of the model below. A head
+arrival became visible 9 to 10 cycles after its acceptance (9 is used), every
+popped beat was transferred 2 cycles after its pop decision, every debit delay
+from 0 to 2 cycles matched the block's credit checks (2 is used), and no key
+was clamped, so the clamp is not a cause on this workload. Each step adds one
+rule of the block to the step before it.
+
+===== =========================================== ========= ========= =========
+Step  Rule added                                  Workload  Mean 1.43 Mean 1.6
+===== =========================================== ========= ========= =========
+0     ideal-EDF model                             7.5       5.93      29.81
+1     order by 64 ns tick keys, ties to the       8.2       5.98      29.88
+      earlier acceptance
+2     visible 9 cycles after acceptance           9.1       6.33      30.15
+3     one entry per queue, the next one visible   9.1       6.33      30.15
+      1 cycle after the pop
+4     the next one visible 2 cycles after the     8.9       6.37      30.29
+      pop (pops decided while a better head is
+      young)
+5     pop decision to the transmit FIFO 2 cycles  8.9       6.46      30.35
+6     debit 2 cycles after the pop                8.9       6.43      30.31
+7     equal keys to the later acceptance          9.8       6.46      30.30
+block the block itself                            9.8       6.49      30.32
+===== =========================================== ========= ========= =========
+
+The columns give the missed deadlines in percent on the fidelity workload and
+their means over the ten workloads of section 6.3 at each load. Over those
+twenty workloads step 7 comes within 0.03 points of the block on average, so
+the steps account for the gap. Step 7 is a bound of the equal-key rule, which
+the specification leaves free. The block took a later-accepted packet in 146
+of its pops while a visible packet of the same key was accepted earlier, and
+the earlier one in 97 pops where only later ones waited.
+
+The steps on the fidelity workload are one to nine packets each and depend
+on the order in which they are added. Each rule alone, added to
+the ideal-EDF model, moves the miss rate as listed below.
+
+=========================================== ========= ========= =========
+Rule alone                                  Workload  Mean 1.43 Mean 1.6
+=========================================== ========= ========= =========
+64 ns tick keys                             +0.7      +0.05     +0.07
+visible 9 cycles after acceptance           +1.6      +0.43     +0.28
+one entry per queue, refill visible after   0.0       0.00      0.00
+1 cycle
+the same, refill visible after 2 cycles     0.0       +0.02     +0.10
+pop decision to the transmit FIFO 2 cycles  +0.2      +0.09     +0.04
+debit 2 cycles after the pop                0.0       0.00      0.00
+equal keys to the later acceptance, with    -0.4      -0.02     -0.10
+tick keys (against step 1)
+=========================================== ========= ========= =========
+
+On average the visibility latency is the largest cause at both loads. On the
+fidelity workload the tick keys alone cost 0.7 points with ties to the
+earlier acceptance and 0.3 points with ties to the later one, so the
+specification's 64 ns keys leave at most two packets there for every other
+rule of the block.
+
+6.3 Sensitivity
+---------------
+
+``make fidelity-sweep`` generates workloads with ``gen_fidelity.py`` for seeds
+1 to 10 at loads 1.2, 1.3, 1.43 and 1.6 (``FIDELITY_SEEDS`` and
+``FIDELITY_LOADS``), runs ``fidelity_edf`` on each and prints every figure and
+its mean per load. It runs outside continuous integration, in under a minute.
+No workload at 1.2 or 1.3 missed a deadline, under the block or under any
+model. The results at the two higher loads are listed below. Seed 7 at 1.43
+is the fidelity workload.
+
+==== ========================== ==========================
+Seed Load 1.43: block, model,   Load 1.6: block, model,
+     points above               points above
+==== ========================== ==========================
+1    20.1, 19.9, 0.2            36.0, 35.6, 0.4
+2    13.5, 13.1, 0.4            36.4, 35.2, 1.2
+3    0.0, 0.0, 0.0              17.4, 17.2, 0.2
+4    0.0, 0.0, 0.0              18.3, 17.8, 0.5
+5    1.3, 1.0, 0.3              36.1, 35.8, 0.3
+6    3.4, 1.5, 1.9              37.4, 36.9, 0.5
+7    9.8, 7.5, 2.3              33.1, 32.6, 0.5
+8    16.3, 15.9, 0.4            36.1, 36.0, 0.1
+9    0.4, 0.4, 0.0              25.9, 25.1, 0.8
+10   0.1, 0.0, 0.1              26.5, 25.9, 0.6
+mean 6.49, 5.93, 0.56           30.32, 29.81, 0.51
+==== ========================== ==========================
+
+The gap moves between 0.0 and 2.3 points with the seed, and the fidelity
+workload gives the largest gap of the twenty. One packet is 0.1 point, and the
+work-conserving wire stays within 0.1 point of the ideal-EDF model on every
+workload.
 
 7 Failures found
 ================
@@ -527,7 +669,7 @@ sr5_sp_subtree_rate             0.572 pops per cycle with 8 class-0 queues      
 reg_pop_counters                CNT_POPS and QPOPS count pop decisions, not      fixed
                                 beats sent on the dequeue stream (the
                                 specification now counts at the decision)
-fidelity_edf                    miss rate 1.5 points above ideal EDF             known
+fidelity_edf                    miss rate 2.3 points above the ideal-EDF model   known
 corner_push_replace_full        bound assertion ``child_heads_current`` of       fixed
                                 the tree checker failed
 =============================== ================================================ ======
@@ -541,7 +683,10 @@ the level-3 head mirror) are reached by stimulus and judged by the pop order
 only, together with the bound checkers of the tree. The same-path pattern is
 built from the push order, assuming pushes go to the least occupied subtree,
 and the placement itself is not observed. The fidelity figures come from one
-workload of 1,000 packets, on which one packet is 0.1 point. ``make top-long``
+workload of 1,000 packets, on which one packet is 0.1 point, and the EDF gap
+moves by up to 2.3 points with the workload seed (section 6.3). The model
+variants of section 6.2 are reproductions in the mean, not cycle for cycle,
+and the block's debit delay is not observed. ``make top-long``
 was run for seeds 4 to 11 only, and passed. Credit returns during
 initialization cannot be seen at the ports, because the balance already sits
 at the limit after reset. Coverage of RTL lines and branches is given in

@@ -71,7 +71,8 @@ make lint elab test coverage formal mutants
 SymbiYosys proofs at the small size, each stating its depth. `make synth`
 (full-size synthesis and timing) and `make pnr PNR_TOP=<unit>` (the OpenROAD
 flow on one unit of the reduced-size build, from one config and one SDC) run
-outside CI.
+outside CI, and so does `make fidelity-sweep` (the EDF fidelity test on
+generated workloads of other seeds and loads).
 
 ## Measured results
 
@@ -87,7 +88,8 @@ with the make target that measured it.
 | largest enqueue-to-dequeue latency over all top-level tests | printed | 34,374 cycles (held dequeue stream) | `make test` |
 | every pop takes the minimum visible key | every pop | every pop checked, no error | `make test` |
 | SP priority inversions, 10 queues and 1,000 packets | 0 | 0 | `make test` |
-| EDF miss rate above the ideal-EDF model | 0.5 points or less | 1.5 points (missed) | `make test` |
+| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` |
+| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out) | `make coverage` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
 | bounded proofs of the tree and the block, small size | every job | 12 of 12 passed | `make formal` |
@@ -96,10 +98,16 @@ with the make target that measured it.
 
 ## Known issues
 
-- The EDF deadline-miss rate on the fidelity workload is 10.8 % against
-  9.3 % for an ideal EDF wire, 1.5 points apart against a target of 0.5
-  (`fidelity_edf`, run as a known failure). The gap moves between 0.0 and 2.1
-  points with the offered load, one packet being 0.1 point.
+- The EDF deadline-miss rate on the fidelity workload is 9.8 % against 7.5 %
+  for the ideal-EDF model, which replays the same arrivals through the same
+  MAC model and credit rule, 2.3 points apart against a target of 0.5
+  (`fidelity_edf` in `make test`, run as a known failure). By model variants
+  the gap comes from the 64 ns tick keys (0.7 points), the 9 cycles from
+  acceptance to visibility (0.9) and the order among equal keys (0.9), less
+  0.2 from the other rules, and the clamp is not reached. Over 20 generated workloads (`make fidelity-sweep`)
+  the gap moves between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads
+  1.43 and 1.6, and the fidelity workload gives the largest. One packet is
+  0.1 point.
 - The clock is missed before placement (`make synth`). On the current RTL the
   worst path (-436 ps) runs from the SP class window registers of the rank
   engine through the clamp in the tracker to a level-2 register of the tree.
