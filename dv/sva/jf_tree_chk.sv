@@ -511,6 +511,119 @@ module jf_tree_chk (
                    jf_tree.g_ff[FF-1].refill == (ff_refill_linked ? g_ram[0].new_entry[EW-1:0] :
                                                 g_ram[0].shadow_head[ff_refill_node]));
 
+  // ==========================================================================
+  // Forwarding cover
+  // ==========================================================================
+
+  localparam int RAM_LEVELS = LEVELS - FF;
+
+  // Chain depth of the head forwarding used in this cycle. Depth 1 is the
+  // last flip-flop level refilling from the first RAM level while that level
+  // computes the same node. Each further RAM level on the way adds one when
+  // its POP or REPLACE refills from a child that the level below computes in
+  // the same cycle. Depth RAM_LEVELS reaches the leaf level.
+  wire [  RAM_LEVELS*JF_OP_W-1:0] chain_kind = jf_tree.ahead_kind;
+  wire [          RAM_LEVELS-1:0] chain_link = jf_tree.ahead_link_level;
+  wire [          RAM_LEVELS-1:0] chain_refill = jf_tree.ahead_refill_valid;
+
+  int          chain_depth;
+  logic [JF_OP_W-1:0] chain_bottom;
+
+  always_comb begin
+    logic open;
+    chain_depth  = 0;
+    chain_bottom = JF_OP_NONE;
+    open         = ff_refill_used && jf_tree.ahead_link;
+    if (open) begin
+      chain_depth  = 1;
+      chain_bottom = chain_kind[0+:JF_OP_W];
+    end
+    for (int r = 0; r + 1 < RAM_LEVELS; r++) begin
+      open = open && (chain_kind[r*JF_OP_W+:JF_OP_W] == JF_OP_POP ||
+                      chain_kind[r*JF_OP_W+:JF_OP_W] == JF_OP_REPLACE) &&
+          chain_refill[r] && chain_link[r];
+      if (open) begin
+        chain_depth  = r + 2;
+        chain_bottom = chain_kind[(r+1)*JF_OP_W+:JF_OP_W];
+      end
+    end
+  end
+
+  // Counts by depth, by the op at the flip-flop level (POP, REPLACE) and by
+  // the op at the deepest level of the chain (PUSH, POP, REPLACE). The tree
+  // testbench reads them through jf_tree_cover_count.
+  longint chain_count [RAM_LEVELS+1][2][3];
+  longint bypass_count[RAM_LEVELS][4];
+
+  initial begin
+    for (int d = 0; d <= RAM_LEVELS; d++)
+      for (int t = 0; t < 2; t++) for (int b = 0; b < 3; b++) chain_count[d][t][b] = 0;
+    for (int r = 0; r < RAM_LEVELS; r++) for (int k = 0; k < 4; k++) bypass_count[r][k] = 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && chain_depth > 0 && chain_bottom != JF_OP_NONE) begin
+      chain_count[chain_depth][tree_op_kind==JF_OP_REPLACE][int'(chain_bottom)-1] <=
+          chain_count[chain_depth][tree_op_kind==JF_OP_REPLACE][int'(chain_bottom)-1] + 1;
+    end
+  end
+
+  for (genvar d = 1; d <= RAM_LEVELS; d++) begin : g_chain_cover
+    chain_pop_depth :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    chain_depth == d && tree_op_kind == JF_OP_POP);
+    chain_replace_depth :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    chain_depth == d && tree_op_kind == JF_OP_REPLACE);
+    chain_push_bottom :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    chain_depth == d && chain_bottom == JF_OP_PUSH);
+  end
+
+  // Bypass of the writes in flight, per RAM level: node word from the write
+  // stage (0) or from the previous write (1), child head from the write
+  // stage (2) or from the previous write (3).
+  for (genvar r = 0; r < RAM_LEVELS; r++) begin : g_bypass_cover
+    wire [3:0] hit;
+    assign hit[0] = g_ram[r].stage_active && jf_tree.g_ram[r].u_level.bypass_new_q;
+    assign hit[1] = g_ram[r].stage_active && !jf_tree.g_ram[r].u_level.bypass_new_q &&
+        jf_tree.g_ram[r].u_level.bypass_old_q;
+    if (r + 1 < RAM_LEVELS) begin : g_heads
+      wire [W-1:0] head_new = jf_tree.g_ram[r+1].u_level.g_heads.head_bypass_new_q;
+      wire [W-1:0] head_old = jf_tree.g_ram[r+1].u_level.g_heads.head_bypass_old_q;
+      assign hit[2] = g_ram[r].stage_active && (chain_kind[r*JF_OP_W+:JF_OP_W] != JF_OP_PUSH) && (|head_new);
+      assign hit[3] = g_ram[r].stage_active && (chain_kind[r*JF_OP_W+:JF_OP_W] != JF_OP_PUSH) &&
+          (|(head_old & ~head_new));
+    end else begin : g_leaf
+      assign hit[3:2] = 2'b00;
+    end
+
+    always_ff @(posedge clk) begin
+      for (int k = 0; k < 4; k++) begin
+        if (rst_n && hit[k]) bypass_count[r][k] <= bypass_count[r][k] + 1;
+      end
+    end
+
+    node_bypass_write_stage :
+    cover property (@(posedge clk) disable iff (!rst_n) hit[0]);
+    node_bypass_previous_write :
+    cover property (@(posedge clk) disable iff (!rst_n) hit[1]);
+  end
+
+  // Point 0 to 23: chain count, (depth - 1) * 6 + top * 3 + bottom, where top
+  // is 0 for POP and 1 for REPLACE and bottom is 0 for PUSH, 1 for POP and 2
+  // for REPLACE. Point 100 + 4 * level + kind: bypass count of a RAM level
+  // (0 is the first). Any other point returns -1.
+  export "DPI-C" function jf_tree_cover_count;
+
+  function automatic longint jf_tree_cover_count(input int point);
+    if (point >= 0 && point < RAM_LEVELS * 6)
+      return chain_count[point/6+1][(point%6)/3][point%3];
+    if (point >= 100 && point < 100 + 4 * RAM_LEVELS)
+      return bypass_count[(point-100)/4][(point-100)%4];
+    return -1;
+  endfunction
+
 endmodule
 
 bind jf_tree jf_tree_chk u_tree_chk (

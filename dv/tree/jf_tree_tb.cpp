@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -13,7 +14,9 @@
 #include <vector>
 
 #include "Vjf_tree.h"
+#include "Vjf_tree__Dpi.h"
 #include "jf_tree_model.h"
+#include "svdpi.h"
 #include "verilated.h"
 
 // ============================================================================
@@ -38,6 +41,147 @@ class Random {
  private:
   uint64_t state_ = 1;
 };
+
+// ============================================================================
+// Forwarding cover points
+// ============================================================================
+
+// The bound tree checker counts the head-forwarding chains and the bypasses
+// of writes in flight, and jf_tree_cover_count reads them.
+#ifdef JF_CFG_SMALL
+constexpr int kRamLevels = 1;
+#else
+constexpr int kRamLevels = 4;
+#endif
+
+constexpr int kTopPop     = 0;
+constexpr int kTopReplace = 1;
+constexpr int kBottomPush = 0;
+
+static const char *const kBypassNames[4] = {"node_write_stage", "node_previous_write", "head_write_stage",
+                                            "head_previous_write"};
+
+struct CoverCounts {
+  int64_t chain[kRamLevels + 1][2][3] = {};
+  int64_t bypass[kRamLevels][4]       = {};
+
+  static CoverCounts read() {
+    static const svScope scope = svGetScopeFromName("TOP.jf_tree.u_tree_chk");
+    CoverCounts counts;
+    svSetScope(scope);
+    for (int depth = 1; depth <= kRamLevels; depth++) {
+      for (int top = 0; top < 2; top++) {
+        for (int bottom = 0; bottom < 3; bottom++) {
+          counts.chain[depth][top][bottom] = jf_tree_cover_count((depth - 1) * 6 + top * 3 + bottom);
+        }
+      }
+    }
+    for (int level = 0; level < kRamLevels; level++) {
+      for (int kind = 0; kind < 4; kind++) counts.bypass[level][kind] = jf_tree_cover_count(100 + 4 * level + kind);
+    }
+    return counts;
+  }
+
+  CoverCounts since(const CoverCounts &base) const {
+    CoverCounts delta;
+    for (int depth = 1; depth <= kRamLevels; depth++) {
+      for (int top = 0; top < 2; top++) {
+        for (int bottom = 0; bottom < 3; bottom++) {
+          delta.chain[depth][top][bottom] = chain[depth][top][bottom] - base.chain[depth][top][bottom];
+        }
+      }
+    }
+    for (int level = 0; level < kRamLevels; level++) {
+      for (int kind = 0; kind < 4; kind++) delta.bypass[level][kind] = bypass[level][kind] - base.bypass[level][kind];
+    }
+    return delta;
+  }
+
+  // Chains of one depth, with top or bottom -1 for any
+  int64_t depth(int depth, int top = -1, int bottom = -1) const {
+    int64_t total = 0;
+    for (int t = 0; t < 2; t++) {
+      for (int b = 0; b < 3; b++) {
+        if ((top < 0 || t == top) && (bottom < 0 || b == bottom)) total += chain[depth][t][b];
+      }
+    }
+    return total;
+  }
+
+  std::string depth_line() const {
+    std::string line;
+    char text[64];
+    for (int d = 1; d <= kRamLevels; d++) {
+      std::snprintf(text, sizeof text, "%sdepth %d: %" PRId64, d == 1 ? "" : ", ", d, depth(d));
+      line += text;
+    }
+    return line;
+  }
+};
+
+// ============================================================================
+// Preorder fill plan
+// ============================================================================
+
+// Keys for a fill of the empty tree such that every node holds, in slot s,
+// a key below the whole subtree of child s and above the subtree of child
+// s - 1. Pops then walk the tree in preorder, so consecutive pops share their
+// path down to the leaf level. The plan follows the push rule of the tree
+// specification (a node with a free slot takes the entry, a full node passes
+// it to the child with the smallest counter, ties to the lowest child), and
+// each key is above every key on its path, so it lands where planned and the
+// slots keep the child of their own index.
+#ifdef JF_CFG_SMALL
+constexpr int kWays   = 2;
+constexpr int kLevels = 3;
+#else
+constexpr int kWays   = 4;
+constexpr int kLevels = 7;
+#endif
+
+static std::vector<int> preorder_fill_ranks() {
+  std::vector<std::vector<int>> used(kLevels);
+  std::vector<std::vector<int>> below(kLevels);
+  for (int level = 0, nodes = 1; level < kLevels; level++, nodes *= kWays) {
+    used[level].assign(nodes, 0);
+    below[level].assign(nodes, 0);
+  }
+
+  // Slot of every push in order, as (level, node, slot)
+  std::vector<std::array<int, 3>> landing;
+  for (int push = 0; push < kCapacity; push++) {
+    int level = 0;
+    int node  = 0;
+    while (used[level][node] == kWays) {
+      below[level][node]++;
+      int best = 0;
+      for (int child = 1; child < kWays; child++) {
+        if (below[level + 1][node * kWays + child] < below[level + 1][node * kWays + best]) best = child;
+      }
+      node = node * kWays + best;
+      level++;
+    }
+    below[level][node]++;
+    landing.push_back({level, node, used[level][node]++});
+  }
+
+  // Preorder rank of every slot
+  std::vector<std::vector<int>> rank(kLevels);
+  for (int level = 0, nodes = 1; level < kLevels; level++, nodes *= kWays) rank[level].assign(nodes * kWays, 0);
+  int next = 0;
+  std::vector<std::array<int, 3>> stack{{0, 0, 0}};
+  while (!stack.empty()) {
+    auto [level, node, slot] = stack.back();
+    stack.pop_back();
+    if (slot + 1 < kWays) stack.push_back({level, node, slot + 1});
+    rank[level][node * kWays + slot] = next++;
+    if (level + 1 < kLevels) stack.push_back({level + 1, node * kWays + slot, 0});
+  }
+
+  std::vector<int> ranks;
+  for (const auto &place : landing) ranks.push_back(rank[place[0]][place[1] * kWays + place[2]]);
+  return ranks;
+}
 
 // ============================================================================
 // Stimulus types
@@ -102,6 +246,7 @@ class TreeBench {
     accepted_ = 0;
     peak_     = 0;
     history_.clear();
+    cover_start_ = CoverCounts::read();
     random_.seed(seed);
     cursor_ = (int64_t{1} << 32) + static_cast<int64_t>(random_.below(65536));
     for (int klass = 0; klass < 8; klass++) {
@@ -278,6 +423,19 @@ class TreeBench {
     idle(settle);
   }
 
+  // Fills the empty tree in preorder from the key cursor and returns the
+  // first key above the fill.
+  int64_t fill_preorder() {
+    static const std::vector<int> ranks = preorder_fill_ranks();
+    const int64_t base = cursor_;
+    for (size_t i = 0; i < ranks.size() && ok(); i++) {
+      Offer offer = push_at(base + ranks[i]);
+      while (ok() && !cycle(&offer)) {
+      }
+    }
+    return base + kCapacity;
+  }
+
   // Pushes until the tree holds target entries.
   void fill(int target, KeyStyle style) {
     uint64_t guard = 0;
@@ -307,6 +465,9 @@ class TreeBench {
   }
 
   int failures() const { return failures_; }
+
+  // Cover counts of the checker since the stream started
+  CoverCounts stream_cover() const { return CoverCounts::read().since(cover_start_); }
 
  private:
   // Clock
@@ -595,6 +756,7 @@ class TreeBench {
   uint64_t offered_  = 0;
   uint64_t accepted_ = 0;
   size_t peak_       = 0;
+  CoverCounts cover_start_;
 };
 
 // ============================================================================
@@ -626,6 +788,7 @@ static void report(const TreeBench &bench, const char *name, uint64_t seed, uint
               " peak %5zu %s\n",
               name, seed, bench.now() - start, bench.offered(), bench.accepted(), bench.peak(),
               bench.ok() ? "ok" : "FAILED");
+  std::printf("  %s: forwarding chains, %s\n", name, bench.stream_cover().depth_line().c_str());
 }
 
 // Random mix of push, pop and replace in segments of varying weights and
@@ -944,6 +1107,96 @@ static void same_path_stream(TreeBench &bench, uint64_t seed, int pairs, Totals 
   report(bench, "same_path", seed, start);
 }
 
+
+// Forwarding chains. The tree is filled in preorder, so consecutive head ops
+// follow one path down to the leaf level, and then takes the pattern of the
+// stream with new keys above every key in the tree:
+//   pop_burst   runs of 5 to 12 pops, each followed by as many pushes
+//   replace     runs of REPLACEs with a pop now and then
+//   push_first  a push followed by four pops or four replaces, then three
+//               pushes, so the push leads the chain
+//   biased      random push, pop and replace, all under the path being
+//               walked, at up to four ops in a row of one kind
+// Every op is issued in the cycle after the one before, so each pair also
+// meets in the bypass of the write in flight.
+enum class ChainPattern { kPopBurst, kReplace, kPushFirst, kBiased };
+
+static void chain_stream(TreeBench &bench, const char *name, uint64_t seed, ChainPattern pattern, int cycles) {
+  bench.start(name, seed, false);
+  const uint64_t start = bench.now();
+  Random &random       = bench.random();
+  bench.set_clamp_mix({0.0, 0.0});
+  int64_t next_key = bench.fill_preorder();
+
+  // New keys stay inside the window, so an insert turns into a pop when
+  // the next key would leave it.
+  auto issue = [&](int kind) {
+    if (kind != kOpPop && next_key >= bench.model().min_order() + kWindowSpan) kind = kOpPop;
+    if (kind == kOpPush && !bench.can_push()) kind = kOpPop;
+    if (kind != kOpPush && !bench.can_pop()) kind = kOpPush;
+    Offer offer = kind == kOpPush ? bench.push_at(next_key) : kind == kOpPop ? bench.pop_offer() : bench.replace_at(next_key);
+    if (kind != kOpPop) next_key++;
+    while (bench.ok() && !bench.cycle(&offer)) {
+    }
+  };
+
+  const uint64_t end = bench.now() + cycles;
+  while (bench.ok() && bench.now() < end) {
+    switch (pattern) {
+      case ChainPattern::kPopBurst: {
+        const int run = static_cast<int>(random.range(5, 12));
+        for (int i = 0; i < run; i++) issue(kOpPop);
+        for (int i = 0; i < run; i++) issue(kOpPush);
+        break;
+      }
+      case ChainPattern::kReplace: {
+        const int run = static_cast<int>(random.range(8, 40));
+        for (int i = 0; i < run; i++) issue(kOpReplace);
+        const int pops = static_cast<int>(random.range(0, 3));
+        for (int i = 0; i < pops; i++) issue(kOpPop);
+        for (int i = 0; i < pops; i++) issue(kOpPush);
+        break;
+      }
+      case ChainPattern::kPushFirst: {
+        const int kind = random.chance(0.5) ? kOpPop : kOpReplace;
+        issue(kOpPush);
+        for (int i = 0; i < 4; i++) issue(kind);
+        for (int i = 0; i < (kind == kOpPop ? 3 : 0); i++) issue(kOpPush);
+        if (kind == kOpReplace) issue(kOpPop);
+        break;
+      }
+      case ChainPattern::kBiased: {
+        const uint64_t draw = random.below(100);
+        const int kind      = draw < 35 ? kOpPop : draw < 70 ? kOpReplace : kOpPush;
+        const int run       = static_cast<int>(random.range(1, 4));
+        for (int i = 0; i < run; i++) issue(kind);
+        break;
+      }
+    }
+  }
+  bench.drain();
+  report(bench, name, seed, start);
+
+  // Every depth is needed from each stream: with a POP at the flip-flop level
+  // (pop_burst), a REPLACE there (replace), a PUSH at the deepest level of the
+  // chain (push_first), or at least 100 times (biased).
+  const CoverCounts cover = bench.stream_cover();
+  for (int depth = 1; depth <= kRamLevels && bench.ok(); depth++) {
+    int64_t count = 0;
+    const char *what = "";
+    switch (pattern) {
+      case ChainPattern::kPopBurst: count = cover.depth(depth, kTopPop); what = "with a POP at the last flip-flop level"; break;
+      case ChainPattern::kReplace: count = cover.depth(depth, kTopReplace); what = "with a REPLACE at the last flip-flop level"; break;
+      case ChainPattern::kPushFirst: count = cover.depth(depth, -1, kBottomPush); what = "ending at a PUSH"; break;
+      case ChainPattern::kBiased: count = cover.depth(depth) >= 100 ? 1 : 0; what = "at least 100 times"; break;
+    }
+    if (count == 0) {
+      bench.fail("forwarding chain cover", "a chain of depth " + std::to_string(depth) + " " + what,
+                 cover.depth_line());
+    }
+  }
+}
+
 // ============================================================================
 // Main
 // ============================================================================
@@ -983,16 +1236,58 @@ int main(int argc, char **argv) {
   random_stream(bench, "sp_reset",      seed_base + 14, true,  100000, 0.1,  0.5, 2500, nullptr);
   wrap_stream(bench,                    seed_base + 15, true,  100000);
   fill_drain_stream(bench, "sp_fill_drain",   seed_base + 16, true, KeyStyle::kMixed);
+  chain_stream(bench, "pop_burst",      seed_base + 21, ChainPattern::kPopBurst,  scaled(40000, 4000));
+  chain_stream(bench, "replace",        seed_base + 22, ChainPattern::kReplace,   scaled(40000, 4000));
+  chain_stream(bench, "push_first",     seed_base + 23, ChainPattern::kPushFirst, scaled(40000, 4000));
+  chain_stream(bench, "biased",         seed_base + 24, ChainPattern::kBiased,    scaled(80000, 8000));
   // clang-format on
 
   std::printf("METRIC tree_%s_op_rate_random %.4f\n", kBuildName, random_rate.rate());
   std::printf("METRIC tree_%s_op_rate_same_path %.4f\n", kBuildName, push_pop_rate.rate());
+
+  // Forwarding cover over the whole run. Every depth is needed with a POP
+  // and with a REPLACE at the last flip-flop level and with a PUSH at the
+  // deepest level, and every bypass at every RAM level that has it.
+  static const char *const kTopNames[2]    = {"POP", "REPLACE"};
+  static const char *const kBottomNames[3] = {"PUSH", "POP", "REPLACE"};
+  const CoverCounts cover = CoverCounts::read();
+  int cover_missing       = 0;
+  for (int depth = 1; depth <= kRamLevels; depth++) {
+    for (int top = 0; top < 2; top++) {
+      for (int bottom = 0; bottom < 3; bottom++) {
+        std::printf("COVER tree_chain depth=%d top=%s bottom=%s count=%" PRId64 "\n", depth, kTopNames[top],
+                    kBottomNames[bottom], cover.chain[depth][top][bottom]);
+      }
+    }
+    const int64_t needed[3] = {cover.depth(depth, kTopPop), cover.depth(depth, kTopReplace),
+                               cover.depth(depth, -1, kBottomPush)};
+    static const char *const kNeededNames[3] = {"a POP at the top", "a REPLACE at the top", "a PUSH at the bottom"};
+    for (int i = 0; i < 3; i++) {
+      if (needed[i] == 0) {
+        std::printf("FAIL forwarding chain of depth %d with %s not reached\n", depth, kNeededNames[i]);
+        cover_missing++;
+      }
+    }
+  }
+  for (int level = 0; level < kRamLevels; level++) {
+    for (int kind = 0; kind < 4; kind++) {
+      const bool has_heads = level + 1 < kRamLevels;
+      if (kind >= 2 && !has_heads) continue;
+      std::printf("COVER tree_bypass level=%d %s count=%" PRId64 "\n", kLevels - kRamLevels + level,
+                  kBypassNames[kind], cover.bypass[level][kind]);
+      if (cover.bypass[level][kind] == 0) {
+        std::printf("FAIL bypass %s at level %d not reached\n", kBypassNames[kind], kLevels - kRamLevels + level);
+        cover_missing++;
+      }
+    }
+  }
 
   top->final();
   if (bench.failures() != 0) {
     std::printf("FAIL %d stream(s) failed\n", bench.failures());
     return 1;
   }
+  if (cover_missing != 0) return 1;
   std::printf("PASS tree %s build\n", kBuildName);
   return 0;
 }

@@ -2,7 +2,8 @@
 # rules.mk : PIFO tree unit tests, full and small builds
 # ============================================================================
 
-TREE_TB_SOURCES := dv/tree/jf_tree_tb.cpp dv/tree/jf_tree_model.h dv/sva/jf_tree_inv_chk.sv
+TREE_SVA        := dv/sva/jf_tree_inv_chk.sv dv/sva/jf_tree_chk.sv
+TREE_TB_SOURCES := dv/tree/jf_tree_tb.cpp dv/tree/jf_tree_model.h $(TREE_SVA)
 TREE_RTL        := $(wildcard rtl/jf_tree*.v) rtl/lib/jf_ram_1r1w.v rtl/lib/jf_ram_1rw.v \
                    rtl/include/jf_params.vh rtl/include/jf_defs.vh
 
@@ -27,6 +28,6 @@ $(BUILD)/tree/%/Vjf_tree: $(TREE_TB_SOURCES) $(TREE_RTL)
 	@echo "build $@"
 	@$(VERILATOR) --cc --exe --build --assert -j $(VERILATOR_JOBS) --x-assign unique --x-initial unique \
 	  --top-module jf_tree -Mdir $(@D) -o Vjf_tree +incdir+rtl/include -y rtl -y rtl/lib \
-	  $(addprefix +define+,$(tree_def_$*)) rtl/jf_tree.v dv/sva/jf_tree_inv_chk.sv dv/tree/jf_tree_tb.cpp \
+	  $(addprefix +define+,$(tree_def_$*)) rtl/jf_tree.v $(TREE_SVA) dv/tree/jf_tree_tb.cpp \
 	  -CFLAGS "$(addprefix -D,$(tree_def_$*)) -I$(CURDIR)/dv/tree" \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
