@@ -522,12 +522,12 @@ module jf_tree_chk (
   // computes the same node. Each further RAM level on the way adds one when
   // its POP or REPLACE refills from a child that the level below computes in
   // the same cycle. Depth RAM_LEVELS reaches the leaf level.
-  wire [  RAM_LEVELS*JF_OP_W-1:0] chain_kind = jf_tree.ahead_kind;
-  wire [          RAM_LEVELS-1:0] chain_link = jf_tree.ahead_link_level;
-  wire [          RAM_LEVELS-1:0] chain_refill = jf_tree.ahead_refill_valid;
+  wire  [RAM_LEVELS*JF_OP_W-1:0] chain_kind = jf_tree.ahead_kind;
+  wire  [        RAM_LEVELS-1:0] chain_link = jf_tree.ahead_link_level;
+  wire  [        RAM_LEVELS-1:0] chain_refill = jf_tree.ahead_refill_valid;
 
-  int          chain_depth;
-  logic [JF_OP_W-1:0] chain_bottom;
+  int                            chain_depth;
+  logic [           JF_OP_W-1:0] chain_bottom;
 
   always_comb begin
     logic open;
@@ -552,13 +552,18 @@ module jf_tree_chk (
   // Counts by depth, by the op at the flip-flop level (POP, REPLACE) and by
   // the op at the deepest level of the chain (PUSH, POP, REPLACE). The tree
   // testbench reads them through jf_tree_cover_count.
-  longint chain_count [RAM_LEVELS+1][2][3];
-  longint bypass_count[RAM_LEVELS][4];
+  longint chain_count [RAM_LEVELS+1][2] [3];
+  longint bypass_count[  RAM_LEVELS][4];
 
   initial begin
-    for (int d = 0; d <= RAM_LEVELS; d++)
-      for (int t = 0; t < 2; t++) for (int b = 0; b < 3; b++) chain_count[d][t][b] = 0;
-    for (int r = 0; r < RAM_LEVELS; r++) for (int k = 0; k < 4; k++) bypass_count[r][k] = 0;
+    for (int d = 0; d <= RAM_LEVELS; d++) begin
+      for (int t = 0; t < 2; t++) begin
+        for (int b = 0; b < 3; b++) chain_count[d][t][b] = 0;
+      end
+    end
+    for (int r = 0; r < RAM_LEVELS; r++) begin
+      for (int k = 0; k < 4; k++) bypass_count[r][k] = 0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -591,9 +596,9 @@ module jf_tree_chk (
     if (r + 1 < RAM_LEVELS) begin : g_heads
       wire [W-1:0] head_new = jf_tree.g_ram[r+1].u_level.g_heads.head_bypass_new_q;
       wire [W-1:0] head_old = jf_tree.g_ram[r+1].u_level.g_heads.head_bypass_old_q;
-      assign hit[2] = g_ram[r].stage_active && (chain_kind[r*JF_OP_W+:JF_OP_W] != JF_OP_PUSH) && (|head_new);
-      assign hit[3] = g_ram[r].stage_active && (chain_kind[r*JF_OP_W+:JF_OP_W] != JF_OP_PUSH) &&
-          (|(head_old & ~head_new));
+      wire reads_heads = g_ram[r].stage_active && (chain_kind[r*JF_OP_W+:JF_OP_W] != JF_OP_PUSH);
+      assign hit[2] = reads_heads && (|head_new);
+      assign hit[3] = reads_heads && (|(head_old & ~head_new));
     end else begin : g_leaf
       assign hit[3:2] = 2'b00;
     end
@@ -617,8 +622,7 @@ module jf_tree_chk (
   export "DPI-C" function jf_tree_cover_count;
 
   function automatic longint jf_tree_cover_count(input int point);
-    if (point >= 0 && point < RAM_LEVELS * 6)
-      return chain_count[point/6+1][(point%6)/3][point%3];
+    if (point >= 0 && point < RAM_LEVELS * 6) return chain_count[point/6+1][(point%6)/3][point%3];
     if (point >= 100 && point < 100 + 4 * RAM_LEVELS)
       return bypass_count[(point-100)/4][(point-100)%4];
     return -1;
