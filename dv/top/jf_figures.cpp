@@ -27,13 +27,18 @@ constexpr double FULL_RATE = 0.995;
 constexpr uint32_t FIDELITY_CREDITS = 64;
 
 // Pops per cycle over the `window` cycles that follow the first pop after
-// the dequeue stream is released
-static double release_and_measure(Harness &h, uint64_t window) {
+// the dequeue stream is released, with the tree's refill paths over them
+static double release_and_measure(Harness &h, uint64_t window, Harness::TreePath *paths = nullptr) {
   h.knobs.deq_ready = 1.0;
   uint64_t before   = h.model().live_pops_total;
   h.run_until([&] { return h.model().live_pops_total > before; }, 2000, "first pop");
-  uint64_t start = h.model().live_pops_total;
+  uint64_t start             = h.model().live_pops_total;
+  Harness::TreePath at_start = h.tree_path;
   h.run(window);
+  if (paths) {
+    paths->pops = h.tree_path.pops - at_start.pops;
+    paths->same = h.tree_path.same - at_start.same;
+  }
   return double(h.model().live_pops_total - start) / double(window);
 }
 
@@ -146,14 +151,14 @@ JF_TEST(rate_lone) {
 // larger filler keys. With pushes placed into the least occupied subtree, the
 // small keys gather below one path, so each pop refills from that path.
 static double same_path_rate(Harness &h, uint32_t policy, uint32_t hot_count, uint32_t hot_depth,
-                             uint32_t period, uint32_t filler_class) {
+                             uint32_t period, uint32_t filler_class, Harness::TreePath &paths) {
   uint32_t nq   = uint32_t(build_sizes().queues);
   uint32_t hot  = 0;
   uint32_t fill = 0;
   h.knobs.deq_ready = 0.0;
   std::vector<uint32_t> hot_queues;
   for (uint32_t i = 0; hot < hot_count; i++) {
-    if (i % period == 0) {
+    if (i % period == period - 1) {
       uint32_t q = nq - 1 - hot;
       hot_queues.push_back(q);
       h.send(q, 64, 1000 + hot);
@@ -172,17 +177,39 @@ static double same_path_rate(Harness &h, uint32_t policy, uint32_t hot_count, ui
   h.run_until([&] { return h.enq_waiting() == 0; }, 400000, "preload");
   h.run(40);
   uint64_t window = uint64_t(hot_count) * hot_depth * 3 / 4;
-  double rate     = release_and_measure(h, window);
+  double rate     = release_and_measure(h, window, &paths);
   h.settle(800000);
   return rate;
+}
+
+// The pattern counts as reached when at least nine in ten pops of the
+// window refill from the node of the first RAM level that the pop before
+// them refilled from, as the tree monitor reports.
+constexpr double SAME_PATH_SHARE = 0.9;
+
+static void report_paths(Harness &h, const char *pattern, uint32_t policy,
+                         const Harness::TreePath &paths) {
+  double share = paths.pops == 0 ? 0.0 : double(paths.same) / double(paths.pops);
+  char line[200];
+  snprintf(line, sizeof(line),
+           "same_path_share pattern=%s policy=%s pops=%llu same_path_pops=%llu share=%.3f", pattern,
+           policy_name(policy), (unsigned long long)paths.pops, (unsigned long long)paths.same,
+           share);
+  h.metric(line);
+  if (share < SAME_PATH_SHARE)
+    h.fail("%llu of %llu pops on %s refilled from the path of the pop before, under %.0f%%",
+           (unsigned long long)paths.same, (unsigned long long)paths.pops, pattern,
+           SAME_PATH_SHARE * 100);
 }
 
 JF_TEST(rate_same_path) {
   h.reset();
   uint32_t period = SMALL_BUILD ? 4 : 64;
   uint32_t count  = SMALL_BUILD ? 2 : 200;
-  double rate     = same_path_rate(h, POL_HOST, count, 1, period, 0);
-  report_rate(h, "same_path", POL_HOST, count, rate, 0);
+  Harness::TreePath paths;
+  double rate = same_path_rate(h, POL_HOST, count, 1, period, 0, paths);
+  report_paths(h, "same_path", POL_HOST, paths);
+  report_rate(h, "same_path", POL_HOST, count, rate, FULL_RATE);
 }
 
 // Second review case 5: top-class queues placed under one subtree
@@ -192,7 +219,9 @@ JF_TEST(sr5_sp_subtree_rate) {
   uint32_t period = SMALL_BUILD ? 2 : 64;
   uint32_t hot    = SMALL_BUILD ? 4 : 8;
   uint32_t depth  = SMALL_BUILD ? 4 : 100;
-  double rate     = same_path_rate(h, POL_SP, hot, depth, period, 5);
+  Harness::TreePath paths;
+  double rate = same_path_rate(h, POL_SP, hot, depth, period, 5, paths);
+  report_paths(h, "sp_subtree", POL_SP, paths);
   report_rate(h, "sp_subtree", POL_SP, hot, rate, FULL_RATE);
 }
 

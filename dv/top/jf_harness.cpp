@@ -33,6 +33,10 @@ void jf_mon_tree_op(int kind, long long entry, int clamp, long long pop_entry) {
     jf::active_harness->checker.tree_op(kind, uint64_t(entry), clamp, uint64_t(pop_entry));
 }
 
+void jf_mon_tree_path(int first_ram_node) {
+  if (jf::active_harness) jf::active_harness->tree_path.pop(first_ram_node);
+}
+
 void jf_mon_qop_commit(int queue, int field, int write, int wdata, int status) {
   if (jf::active_harness)
     jf::active_harness->checker.qop_commit(uint32_t(queue), field, write != 0, uint32_t(wdata),
@@ -174,6 +178,7 @@ void Harness::assert_reset_now(int low_cycles) {
 
 void Harness::reset(int low_cycles, bool probe) {
   assert_reset_now(low_cycles);
+  tree_path.last = -1;
   run_until([&] { return !in_reset_; }, uint64_t(low_cycles) + 2, "reset release");
   if (probe) {
     // Every port holds a request from the first cycle after reset, so each

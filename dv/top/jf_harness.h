@@ -152,6 +152,20 @@ public:
   void metric(const std::string &line);
   void require_cover(const std::string &name, uint64_t minimum = 1);
 
+  // Refill paths of the tree's POP and REPLACE ops, from the tree monitor. A
+  // pop follows the same path when it refills from the node of the first RAM
+  // level that the previous pop refilled from.
+  struct TreePath {
+    uint64_t pops = 0;
+    uint64_t same = 0;
+    int      last = -1;
+    void pop(int node) {
+      pops++;
+      if (node >= 0 && node == last) same++;
+      last = node;
+    }
+  } tree_path;
+
   Checker checker;
   Model &model() { return checker.model(); }
   Knobs knobs;
