@@ -424,16 +424,21 @@ class TreeBench {
   }
 
   // Fills the empty tree in preorder from the key cursor and returns the
-  // first key above the fill.
-  int64_t fill_preorder() {
+  // first key above the fill. The column of the first preorder keys, one
+  // head per level down the leftmost path and the whole leftmost leaf, can
+  // be set apart from the rest by a gap, and column_end then gets the first
+  // key above the column.
+  int64_t fill_preorder(int64_t gap = 0, int64_t *column_end = nullptr) {
     static const std::vector<int> ranks = preorder_fill_ranks();
+    const int column   = kLevels - 1 + kWays;
     const int64_t base = cursor_;
     for (size_t i = 0; i < ranks.size() && ok(); i++) {
-      Offer offer = push_at(base + ranks[i]);
+      Offer offer = push_at(base + ranks[i] + (ranks[i] < column ? 0 : gap));
       while (ok() && !cycle(&offer)) {
       }
     }
-    return base + kCapacity;
+    if (column_end != nullptr) *column_end = base + column;
+    return base + gap + kCapacity;
   }
 
   // Pushes until the tree holds target entries.
@@ -1030,69 +1035,51 @@ static void mode_stream(TreeBench &bench, uint64_t seed, int rounds) {
   report(bench, "mode_switch", seed, start);
 }
 
-// Minima coming up one path. The tree is filled with keys of a high band
-// and then takes pairs of a push and a pop, the push carrying a key just
-// above the last one but below the band. Once the push follows the hole that
-// the pop left under the minimum, both ops of every pair run down one path
-// into the RAM levels. Attempts pop once to three times to move the holes,
-// and the state is recognized by bubbles, so the rate is measured once it
-// holds.
+// Pushes and pops on one path. The tree is filled in preorder with a gap of
+// keys above the column of the first ones, and then takes pairs of a pop and
+// a push of the next key in the gap. Each pop takes the head of the column
+// and leaves its hole in the leaf at the bottom of it, each push follows
+// that hole and settles at the bottom of the column, and each pop refills
+// the last flip-flop level from the node that the push before it is
+// writing. The pattern counts as reached when at least nine in ten pops of
+// the measured pairs meet their push in a forwarding chain, which the tree
+// checker reports.
 static void same_path_stream(TreeBench &bench, uint64_t seed, int pairs, Totals *rate) {
   bench.start("same_path", seed, false);
   const uint64_t start = bench.now();
-  bench.set_clamp_mix({0.0, 0.0});
-  bench.set_near_span(12000);
-  bench.fill(kCapacity, KeyStyle::kNearMin);
-  bench.idle(2);
-  const int64_t band   = bench.model().min_order();
-  int64_t next_key     = band - 12000;
   Random &random       = bench.random();
+  bench.set_clamp_mix({0.0, 0.0});
+  int64_t next_key = 0;
+  bench.fill_preorder(2 * pairs + 1000, &next_key);
 
-  // One push and pop pair, each op held until accepted
-  auto run_pair = [&](uint64_t &stalls) {
-    for (int op = 0; op < 2 && bench.ok(); op++) {
-      Offer offer = op == 0 ? bench.push_at(next_key) : bench.pop_offer();
-      if (op == 0 && !bench.can_push()) offer = bench.pop_offer();
-      if (op == 1 && !bench.can_pop()) offer = bench.push_at(next_key);
-      while (bench.ok() && !bench.cycle(&offer)) stalls++;
-      if (offer.kind == kOpPush) next_key++;
+  auto run_pair = [&]() {
+    Offer pop = bench.pop_offer();
+    while (bench.ok() && !bench.cycle(&pop)) {
+    }
+    Offer push = bench.push_at(next_key++);
+    while (bench.ok() && !bench.cycle(&push)) {
     }
   };
 
-  // Each attempt tops the tree up with band keys and pops one to three
-  // entries, which moves the holes that the pushes follow.
-  bool found      = false;
-  uint64_t stalls = 0;
-  int attempt     = 0;
-  for (; attempt < 64 && !found && bench.ok(); attempt++) {
-    while (bench.ok() && bench.can_push()) {
-      Offer offer = bench.push_at(band + random.range(0, 12000));
-      while (bench.ok() && !bench.cycle(&offer)) {
-      }
-    }
-    const int pops = static_cast<int>(random.range(1, 3));
-    for (int i = 0; i < pops && bench.can_pop(); i++) {
-      Offer offer = bench.pop_offer();
-      while (bench.ok() && !bench.cycle(&offer)) {
-      }
-    }
-    for (int i = 0; i < 4; i++) run_pair(stalls);
-    stalls = 0;
-    for (int i = 0; i < 8; i++) run_pair(stalls);
-    found = stalls >= 8;
-  }
-  // The state shows only through bubbles, so a tree that never stalls leaves
-  // it unconfirmed and the rate is measured after the last attempt.
-  std::printf("  same_path: %s after %d attempts\n",
-              found ? "one-path state recognized by its bubbles" : "no bubble, one-path state not confirmed", attempt);
-
-  const uint64_t offered  = bench.offered();
-  const uint64_t accepted = bench.accepted();
-  for (int i = 0; i < pairs && bench.ok(); i++) run_pair(stalls);
+  for (int i = 0; i < 8; i++) run_pair();
+  const uint64_t offered     = bench.offered();
+  const uint64_t accepted    = bench.accepted();
+  const CoverCounts before   = CoverCounts::read();
+  for (int i = 0; i < pairs && bench.ok(); i++) run_pair();
+  const CoverCounts measured = CoverCounts::read().since(before);
   rate->offered += bench.offered() - offered;
   rate->accepted += bench.accepted() - accepted;
 
-  // Random ops on the same keys stress the bypass of writes in flight.
+  int64_t met = 0;
+  for (int depth = 1; depth <= kRamLevels; depth++) met += measured.depth(depth, kTopPop, kBottomPush);
+  const double share = pairs == 0 ? 0.0 : static_cast<double>(met) / pairs;
+  std::printf("METRIC tree_%s_same_path_share %.4f\n", kBuildName, share);
+  if (bench.ok() && share < 0.9) {
+    bench.fail("same-path pattern", "at least 9 in 10 pops refilled from the node of the push before",
+               std::to_string(met) + " of " + std::to_string(pairs) + " pops");
+  }
+
+  // Random ops on the same path stress the bypass of writes in flight.
   for (int i = 0; i < pairs && bench.ok(); i++) {
     const uint64_t draw = random.below(100);
     Offer offer;
@@ -1106,7 +1093,6 @@ static void same_path_stream(TreeBench &bench, uint64_t seed, int pairs, Totals 
   bench.drain();
   report(bench, "same_path", seed, start);
 }
-
 
 // Forwarding chains. The tree is filled in preorder, so consecutive head ops
 // follow one path down to the leaf level, and then takes the pattern of the
