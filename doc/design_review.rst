@@ -113,23 +113,25 @@ in the specification and the RTL.
 
 The same-cycle head forwarding between RAM levels changed the architecture, so
 it was reviewed by a reviewer who had no part in it. No case was found in
-which the tree returns a wrong result. The findings below are open and stand
-in the known-issues list of the README.
+which the tree returns a wrong result. Finding 3 is open and stands in the
+known-issues list of the README.
 
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
 == ============================================ ======== ========================================== ===================================
-1  Minima rising up one path through every RAM  major    None yet. A directed stream that places    open
-   level make a four-deep forwarding chain               keys along one path to level 6, with
-   (level 5 to level 2). In 2.4 million cycles           cover points on the chain depth, is
-   of the tree testbench it occurred 0 times,            needed.
-   the three-deep chain 5 times, so the
-   deepest forwarding is not verified
-2  The same-path stream of the tree testbench   moderate None yet. The stream must detect the       open
-   reports an op rate of 1.0 without                     pattern and fail when it is not reached.
-   confirming that it reached the pattern,
-   and the tree is ready in every cycle, so
-   the figure cannot fail
+1  Minima rising up one path through every RAM  major    Chain streams fill the tree in preorder,   tree_full
+   level make a four-deep forwarding chain               so the minima come up one path to level
+   (level 5 to level 2). In 2.4 million cycles           6. The tree checker counts every chain
+   of the tree testbench it occurred 0 times,            depth, and the test fails on a depth
+   the three-deep chain 5 times, so the                  not reached. Chains from level 6 and
+   deepest forwarding is not verified                    level 5 to level 2 occur tens of
+                                                         thousands of times.
+2  The same-path stream of the tree testbench   moderate The stream fails when fewer than 9 in 10   tree_full, rate_same_path,
+   reports an op rate of 1.0 without                     pops meet their push in a forwarding       sr5_sp_subtree_rate
+   confirming that it reached the pattern,               chain. The top-level tests fail when
+   and the tree is ready in every cycle, so              fewer than 9 in 10 pops refill from the
+   the figure cannot fail                                level-3 node of the pop before, or below
+                                                         0.995 pops per cycle.
 3  The forwarding path from a level-5 or        serious  None yet. The full tree has not been       open
    level-6 macro to the level-2 node register            placed. If it fails after placement, the
    holds 276 ps of slack before placement                forwarded level-3 head is registered.

@@ -97,8 +97,8 @@ File                                      Content
 ``dv/top/jf_figures.cpp``                 decision rate, latency and fidelity
                                           tests
 ``dv/top/gen_fidelity.py``                generator of the fidelity workload
-``dv/sva/jf_tree_mon.sv``                 tree operation monitor, bound to
-                                          jf_tree
+``dv/sva/jf_tree_mon.sv``                 tree operation and refill-path
+                                          monitor, bound to jf_tree
 ``dv/sva/jf_qm_mon.sv``                   per-queue commit monitor, bound to
                                           jf_qm
 ``dv/tests/cases/fidelity_10q_1000p.txt`` fidelity workload (generated)
@@ -405,9 +405,12 @@ rate_new_queue              full   12,000 beats at full rate, each to a queue
                                    with nothing queued, under each policy
 rate_lone                   full   one queue of 2,000 descriptors under each
                                    policy
-rate_same_path              full   200 single-descriptor queues pushed at
-                                   every 64th push behind larger filler keys,
-                                   so the minima refill from one path
+rate_same_path              full   200 single-descriptor queues pushed at the
+                                   end of every 64 pushes behind larger filler
+                                   keys, so the minima refill from one path.
+                                   Fails below 0.995 pops per cycle and when
+                                   fewer than 9 in 10 pops of the window
+                                   follow the path of the pop before them
 latency_idle                both   one beat at a time on an idle port, 20
                                    beats under each policy
 fidelity_sp                 full   the fidelity workload under SP, counting
@@ -423,6 +426,110 @@ classes 0 to 7 and EDF budgets of 16 to 200 ticks, and 1,000 packets of 64 to
 1,500 bytes arrive in bursts at 1.43 times the line rate, the load at which
 the ideal EDF misses about 10 percent of deadlines. The MAC model drains
 25 bytes per nanosecond, and CREDIT_LIMIT is 64 units, a 4 KB transmit FIFO.
+
+4.7 PIFO tree testbench
+-----------------------
+
+The tree has a testbench of its own in ``dv/tree``, which ``make test`` runs
+as ``tree_full`` and ``tree_small`` with a time-out of 300 seconds each. It
+drives ``jf_tree`` alone and checks its outputs in every cycle against an
+ideal PIFO with the two-cycle visibility rule (``dv/tree/jf_tree_model.h``),
+so the expected pop order comes from that model. Both tree checkers
+(``jf_tree_inv_chk`` and ``jf_tree_chk``) are bound in, with assertions on.
+Each stream starts from a reset and ends with a drain. The streams are
+listed below.
+
+=================== ============================================================
+Stream              Point
+=================== ============================================================
+random              push, pop and replace in segments of random weights and
+                    occupancy caps, one op in every cycle (also under SP)
+random_gaps         the same with idle cycles
+reset               resets under traffic, with a push in the first cycle after
+wrap                keys at the window edges carried across the 2^16 wrap
+fill_*              fills to capacity in several key orders, replaces at
+                    capacity, drains
+near_full           within a few entries of capacity, keys at the minimum
+same_path           pairs of a pop and a push on one path, section 4.7.2
+young               every op meets the entry inserted one cycle before it
+mode_switch         policy changes on a drained tree without a reset
+pop_burst           runs of 5 to 12 pops on a preorder fill, each followed by
+                    as many pushes
+replace             runs of 8 to 40 replaces on a preorder fill
+push_first          a push, then four pops or four replaces on its path
+biased              random push, pop and replace in runs of one to four, all
+                    below the path that the preorder fill walks
+=================== ============================================================
+
+4.7.1 Forwarding chains
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A forwarding chain of depth *d* is a cycle in which a POP or REPLACE at the
+last flip-flop level refills from the first RAM level while that level
+computes the same node (depth 1), and each of the next *d* - 1 RAM levels
+runs a POP or REPLACE that refills from the child which the level below it
+computes in that same cycle. Depth 4 runs from level 6 to level 2 in the
+full build, and the small build has depth 1 only. The deepest level of a
+chain may run any op, so a PUSH that a pop follows down its path ends a
+chain.
+
+Random stimulus rarely builds these chains, because consecutive pops must
+take their minima from one path. The chain streams therefore fill the empty
+tree in preorder: the testbench plans where every push lands by the push
+rule of the tree specification (section 2.2) and gives each slot a key above
+its whole left neighbour subtree and below its own child subtree. Pops then
+walk the tree in preorder, and every new key is above every key in the tree,
+so pushes and replaces follow the holes that the pops leave on the same
+path. Every op is issued in the cycle after the one before, so the pairs
+also meet in the bypasses of the writes in flight.
+
+``jf_tree_chk`` counts each chain by its depth, by the op at the flip-flop
+level and by the op at the deepest level, and counts each bypass of a write
+in flight at every RAM level: node word or child head taken from the write
+stage or from the previous write. The testbench reads the counts through the
+DPI-C function ``jf_tree_cover_count``, prints them per stream and as
+``COVER`` lines at the end, and fails when any of the following is zero:
+
+- a chain of every depth with a POP at the flip-flop level, with a REPLACE
+  there, and ending at a PUSH, over the whole run;
+- the same per stream for its own pattern (POP in pop_burst, REPLACE in
+  replace, PUSH in push_first), and 100 chains of every depth in biased;
+- every bypass at every RAM level that has it.
+
+The chains counted by ``tree_full`` (``make build/results/tree_full.result``)
+at commit 01e24f3 are listed below. The four chain streams took 371,000
+cycles with their fills and drains. The other streams apart from same_path,
+2.47 million cycles of random and corner stimulus, reached depth 3 three
+times and depth 4 never. ``tree_small`` counted 106,943 chains of depth 1 in
+2.15 million cycles.
+
+===== ================ ========== ============== ============== ========
+Depth Levels           POP at     REPLACE at     Ending at      All
+                       level 2    level 2        a PUSH
+===== ================ ========== ============== ============== ========
+1     3 to 2           29,915     16,125         24,230         46,040
+2     4 to 2           23,804     10,947         9,995          34,751
+3     5 to 2           53,969     17,016         8,040          70,985
+4     6 to 2           53,633     29,503         3,130          83,136
+===== ================ ========== ============== ============== ========
+
+Every bypass was reached at least 30,000 times at every RAM level. The run
+took 83 seconds on a loaded 8-core machine (60 seconds without the chain
+streams, 26 seconds before ``jf_tree_chk`` was bound in), and the build about
+2.5 minutes.
+
+4.7.2 Same-path pairs
+~~~~~~~~~~~~~~~~~~~~~
+
+The same_path stream fills the tree in preorder with a gap of keys above the
+leftmost column (one head per level and the leftmost leaf), then runs 4,000
+pairs of a pop and a push of the next key in the gap. Each pop takes the head
+of the column and leaves its hole in the leaf below it, each push follows that
+hole and settles at the bottom of the column, and each pop refills the last
+flip-flop level from the node that the push before it is writing. The stream
+fails when fewer than 9 in 10 pops of the measured pairs meet their push in a
+forwarding chain. The share is printed as ``tree_<build>_same_path_share``
+and the op rate of the pairs as ``tree_<build>_op_rate_same_path``.
 
 5 Cover points
 ==============
@@ -468,6 +575,9 @@ resets, without a test that needs them. One event is never reached:
 an entering round can fall below the class floor only when the class empties
 no sooner than a lower round enters, which no test arranges.
 
+The tree checker counts the forwarding chains and the bypasses of writes in
+flight, which the tree testbench needs (section 4.7.1).
+
 6 Measured figures
 ==================
 
@@ -484,9 +594,17 @@ pops per cycle, 64 backlogged queues       1           1.000     rate_q64
 pops per cycle, 16,384 backlogged queues   1           1.000     corner_all_queues
 pops per cycle, every beat a new queue     0.5         1.000     rate_new_queue
 pops per cycle, lone queue                 1/3         0.500     rate_lone
-pops per cycle, same-path pattern (1)      none        1.000     rate_same_path
+pops per cycle, same-path pattern (1)      1           1.000     rate_same_path
+share of pops on the path of the pop       0.9         1.000     rate_same_path
+before, same-path pattern (1)
 pops per cycle, 8 class-0 queues under     1           1.000     sr5_sp_subtree_rate
-one subtree
+one subtree (1)
+share of pops on the path of the pop       0.9         1.000     sr5_sp_subtree_rate
+before, 8 class-0 queues (1)
+ops per cycle, tree alone, same-path       1           1.000     tree_full
+pairs (2)
+share of pops that meet their push in a    0.9         1.000     tree_full
+forwarding chain, tree alone (2)
 latency on an idle port, cycles            16          11        latency_idle
 largest latency over all top-level tests   none        34,374    every test
 SP priority inversions, fidelity workload  0           0         fidelity_sp
@@ -499,10 +617,17 @@ cycles
 ========================================== =========== ========= =====================
 
 The decision rates hold for each of the five policies, which ``make test``
-prints on separate lines. (1) The same-path stream does not confirm that it
-reached the pattern, and the tree is ready in every cycle, so this figure
-cannot fail. It is kept as a measurement only. A rate of 0.995 or more over the measured window
-counts as one pop per cycle. The EDF figure is 10.8 percent for the block
+prints on separate lines. A rate of 0.995 or more over the measured window
+counts as one pop per cycle. (1) Measured at commit faf123b with
+``make build/results/top_rate_same_path_full_s1.result`` and
+``make build/results/top_sr5_sp_subtree_rate_full_s1.result``. A pop follows
+the path of the pop before it when the tree monitor (``jf_tree_mon``) reports
+that both refilled from the same node of the first RAM level, level 3. A pop
+whose refill ends in the flip-flop levels follows no path. Both tests fail
+when fewer than 9 in 10 pops of the measured window follow the path, or when
+the rate is below 0.995, and print the share as a ``same_path_share``
+``METRIC`` line. (2) Measured at commit 01e24f3 by the tree testbench
+(``make build/results/tree_full.result``), section 4.7.2. The EDF figure is 10.8 percent for the block
 against 9.3 percent for the ideal wire, so it misses its target (section 7).
 The largest latency comes from ``corner_all_queues``, where 32,768
 descriptors wait behind a held dequeue stream.
@@ -530,6 +655,11 @@ reg_pop_counters                CNT_POPS and QPOPS count pop decisions, not     
 fidelity_edf                    miss rate 1.5 points above ideal EDF             known
 corner_push_replace_full        bound assertion ``child_heads_current`` of       fixed
                                 the tree checker failed
+sr5_sp_subtree_rate             0.75 of the pops on the path of the pop          fixed
+                                before: the first hot queue was pushed into
+                                the empty tree and stayed in the root, outside
+                                the subtree (the test now pushes the hot
+                                queues at the end of every 64 pushes)
 =============================== ================================================ ======
 
 8 Limits
@@ -539,13 +669,17 @@ The observation interfaces show tree operations, not tree nodes, so the
 internal hazards of the tree (a push crossing a node that a replace refills,
 the level-3 head mirror) are reached by stimulus and judged by the pop order
 only, together with the bound checkers of the tree. The same-path pattern is
-built from the push order, assuming pushes go to the least occupied subtree,
-and the placement itself is not observed. The fidelity figures come from one
-workload of 1,000 packets, on which one packet is 0.1 point. ``make top-long``
-was run for seeds 4 to 11 only, and passed. Credit returns during
-initialization cannot be seen at the ports, because the balance already sits
-at the limit after reset. Coverage of RTL lines and branches is given in
-section 9.
+built from the push order, and the tree monitor confirms it from the refill
+path of each pop. The forwarding chains are counted by the tree testbench
+alone (section 4.7.1), and the top-level tests do not read the counts. The
+chain streams plan the preorder fill from the push rule of the tree
+specification, so a tree that placed entries otherwise would reach fewer
+chains and fail on the counts, not on the pop order. The fidelity figures
+come from one workload of 1,000 packets, on which one packet is 0.1 point.
+``make top-long`` was run for seeds 4 to 11 only, and passed. Credit returns
+during initialization cannot be seen at the ports, because the balance
+already sits at the limit after reset. Coverage of RTL lines and branches is
+given in section 9.
 
 9 Code coverage
 ===============

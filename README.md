@@ -113,13 +113,6 @@ with the make target that measured it.
   with no DRC violation and positive setup and hold slack at both corners.
   jf_qm, jf_rank, jf_aft and jf_regs have not been laid out, and no gate-level
   test of the synthesized netlist has run.
-- The four-deep head-forwarding chain of the tree (level 5 to level 2) was not
-  reached by any test, and the three-deep chain only 5 times in 2.4 million
-  cycles, so the deepest forwarding is verified by reading and by the bound
-  checker's rules only.
-- The same-path figure of the tree and top-level tests does not confirm that
-  the pattern was reached. The tree is ready in every cycle, so the figure
-  cannot fail and is reported as a measurement only.
 - Formal proofs run at the small size, whose tree has a single RAM level, so
   forwarding between RAM levels is not covered by them.
 - Mutant M05 (the turn bit between register operations and rechecks) is
