@@ -65,19 +65,34 @@ struct CoverCounts {
   int64_t chain[kRamLevels + 1][2][3] = {};
   int64_t bypass[kRamLevels][4]       = {};
 
-  static CoverCounts read() {
+  // A missing checker or a point it does not know ends the run, so the
+  // cover checks never pass on counts that were not read.
+  static int64_t point(int index) {
     static const svScope scope = svGetScopeFromName("TOP.jf_tree.u_tree_chk");
-    CoverCounts counts;
+    if (scope == nullptr) {
+      std::printf("FAIL tree checker u_tree_chk not found, forwarding cover cannot be read\n");
+      std::exit(1);
+    }
     svSetScope(scope);
+    const int64_t count = jf_tree_cover_count(index);
+    if (count < 0) {
+      std::printf("FAIL tree checker has no cover point %d\n", index);
+      std::exit(1);
+    }
+    return count;
+  }
+
+  static CoverCounts read() {
+    CoverCounts counts;
     for (int depth = 1; depth <= kRamLevels; depth++) {
       for (int top = 0; top < 2; top++) {
         for (int bottom = 0; bottom < 3; bottom++) {
-          counts.chain[depth][top][bottom] = jf_tree_cover_count((depth - 1) * 6 + top * 3 + bottom);
+          counts.chain[depth][top][bottom] = point((depth - 1) * 6 + top * 3 + bottom);
         }
       }
     }
     for (int level = 0; level < kRamLevels; level++) {
-      for (int kind = 0; kind < 4; kind++) counts.bypass[level][kind] = jf_tree_cover_count(100 + 4 * level + kind);
+      for (int kind = 0; kind < 4; kind++) counts.bypass[level][kind] = point(100 + 4 * level + kind);
     }
     return counts;
   }
