@@ -634,8 +634,10 @@ behavioral RAMs.
 --------------
 
 ``dv/coverage/exclusions.txt`` lists the code left out of the figures with a
-reason for each entry, and an entry that matches no point fails the report.
-The entries are summarized below.
+reason for each entry. An entry names a whole file, a function, or one line by
+its text, and a line is found as a mutant row finds it (section 10). An entry
+whose text is found on no line or on more than one line fails the report, and
+so does an entry that matches no point. The entries are summarized below.
 
 ===================== ==========================================================
 Exclusion             Code and reason
@@ -673,11 +675,20 @@ point, so a hit on one of them shows there.
 test that the table names against it. These are deliberate test bugs, never
 switches in the product. The lines were drawn once with ``shuf`` by
 ``dv/mutants/draw.py``, 15 in control logic and 15 in datapath logic across
-the units, and each fault was picked from a fixed list of operators. A row
-whose line has changed is marked as gone and a new row is drawn for the same
-unit and class. A row is killed when its test fails, including by the
-testbench's cycle watchdog. A build error or a wall-clock time-out is not a
-kill and fails the target, and so does a survivor that is not waived.
+the units, and each fault was picked from a fixed list of operators.
+
+A row finds its line by text, not by number. The line's text, stripped of
+surrounding white space, must equal the row's old text. Where the same text
+stands on several lines, the row also gives the nearest non-blank lines above
+its own, as many as are needed to tell them apart, and these must match too.
+Exactly one line of the named file must match, or the row fails the target
+before any test runs (``run.py --check`` makes only this search). When code
+is moved or renamed, the row's file and text follow it and its fault stays the
+same. A row leaves the run only when its line is gone or its mutant does not
+build, and a new row is then drawn for the same unit and class. A row is
+killed when its test fails, including by the testbench's cycle watchdog. A
+build error or a wall-clock time-out is not a kill and fails the target, and
+so does a survivor that is not waived.
 
 The last run killed 29 of the 30 live rows. Row M05 (the turn bit between
 register operations and rechecks in ``jf_qm``) survives and is waived,

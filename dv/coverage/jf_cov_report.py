@@ -86,22 +86,46 @@ def write_points(path, points):
 
 # Each line holds a file pattern, a selector and a reason. The selector is
 # "file" for a whole file, "function:NAME" for the body of a function, or a
-# quoted text, which picks the points that count for a line holding it,
-# optionally after a point type or branch kind and a colon.
+# line's text, optionally after a point type or branch kind and a colon, and
+# optionally followed by "above:TEXT". A text selector finds its line as a
+# mutant row does: the line's text, stripped of surrounding white space,
+# equals the text, and the nearest non-blank lines above it equal the above
+# text where one is given (several lines joined by a literal \n). Exactly
+# one line of every file that the pattern names must match, and the
+# exclusion picks the points that count for it.
 class Exclusion:
-    def __init__(self, where, pattern, selector, reason):
+    def __init__(self, where, pattern, selector, above, reason):
         self.where = where
         self.pattern = pattern
         self.selector = selector
+        self.above = above
         self.reason = reason
         self.kind = None
         self.text = selector
         self.function = None
+        self.line = {}
         self.used = 0
         if selector.startswith("function:"):
             self.function = selector.split(":", 1)[1]
         elif selector.split(":", 1)[0] in POINT_KINDS:
             self.kind, self.text = selector.split(":", 1)
+
+    def place(self, sources):
+        """Find the line of a text selector in each file of the pattern."""
+        if self.selector == "file" or self.function:
+            return
+        paths = sorted(glob.glob(self.pattern))
+        if not paths:
+            error("{}: no file matches {}".format(self.where, self.pattern))
+        for path in paths:
+            if path not in sources:
+                sources[path] = read_source(path)
+            found = find_line(sources[path], self.text, self.above)
+            if len(found) == 1:
+                self.line[path] = found[0]
+            else:
+                error("{}: text found on {} lines of {}, needs exactly one".format(
+                    self.where, len(found), path))
 
     def matches(self, fields, sources):
         if not fnmatch.fnmatch(fields["f"], self.pattern):
@@ -117,8 +141,19 @@ class Exclusion:
         if self.function:
             return any(first <= number <= last
                        for first, last in function_spans(lines, self.function))
-        return any(0 < line <= len(lines) and self.text in lines[line - 1]
-                   for line in point_lines(fields))
+        return self.line.get(fields["f"]) in point_lines(fields)
+
+
+def find_line(lines, text, above):
+    context = above.split("\\n") if above else []
+    found = []
+    previous = []
+    for number, line in enumerate(lines, 1):
+        if line.strip() == text and previous[len(previous) - len(context):] == context:
+            found.append(number)
+        if line.strip():
+            previous.append(line.strip())
+    return found
 
 
 # The line of a point and the statement lines that it counts for
@@ -163,10 +198,13 @@ def read_exclusions(path):
             except ValueError as problem:
                 error("{}: {}".format(where, problem))
                 continue
+            above = None
+            if len(words) > 2 and words[2].startswith("above:"):
+                above = words.pop(2).split(":", 1)[1]
             if len(words) < 3:
                 error("{}: needs a file, a selector and a reason".format(where))
                 continue
-            exclusions.append(Exclusion(where, words[0], words[1], " ".join(words[2:])))
+            exclusions.append(Exclusion(where, words[0], words[1], above, " ".join(words[2:])))
     return exclusions
 
 
@@ -310,6 +348,8 @@ def main():
     # Points of the RTL
     exclusions = read_exclusions(args.exclude)
     sources = {}
+    for rule in exclusions:
+        rule.place(sources)
     kept = {}
     dropped = []
     for fields, count in read_points(args.data):

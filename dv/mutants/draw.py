@@ -13,7 +13,8 @@ import tempfile
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 TABLE = os.path.join(HERE, "mutants.tsv")
-COLUMNS = ["id", "file", "line", "unit", "class", "operator", "test", "state", "draw", "old", "new", "note"]
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "test", "state", "draw", "above", "old", "new",
+           "note"]
 
 # Units and the test each unit's mutants run against
 UNIT_OF = re.compile(r"^rtl/jf_(qm|rank|aft|tree|deq|reclaim|regs)(_\w+)?\.v$")
@@ -55,10 +56,18 @@ TABLE_HEAD = """\
 # state registers (registers set to two or more codes of one family).
 # Datapath rows assign multi-bit values.
 #
+# A row finds its line by text. The line's text, stripped of surrounding
+# white space, equals the old text, and where the above column is filled, the
+# nearest non-blank lines above it equal that text (one line, or several in
+# file order joined by a literal \\n). Exactly one line of the file must
+# match, or the row fails the run. The line column records where the
+# line stood when the table was last updated. When code is moved or renamed,
+# the row's file, line, above and old text follow it and the fault stays.
+#
 # Rows are only ever added. A row whose mutant does not build, or whose line
-# no longer holds the old text, stays with state no-build or line-gone and a
-# note, and is no longer run. At most two rows may be waived, each with an
-# equivalence proof or argument in its note.
+# is gone, stays with state no-build or line-gone and a note, and is no longer
+# run. At most two rows may be waived, each with an equivalence proof or
+# argument in its note.
 #
 """
 
@@ -343,9 +352,27 @@ def candidate_lines(revision):
             for number in range(first, last + 1):
                 start = col if number == first else 0
                 sites = operator_sites(code[number], start, condition and first == last)
-                if sites:
-                    pool[(path, number + 1)] = (unit.group(1), kind, raw[number], code[number], sites)
+                above = text_key(raw, number)
+                if sites and above is not None:
+                    pool[(path, number + 1)] = (unit.group(1), kind, raw[number], code[number], sites, above)
     return pool
+
+
+def text_key(raw, number, most=4):
+    """Above text that makes the line's text pick it alone, "" when none is needed, None when none does."""
+    old = raw[number].strip()
+    above = [text.strip() for text in raw[:number] if text.strip()]
+    for size in range(0, most + 1):
+        context = above[len(above) - size:] if size else []
+        previous, count = [], 0
+        for text in raw:
+            if text.strip() == old and previous[len(previous) - len(context):] == context:
+                count += 1
+            if text.strip():
+                previous.append(text.strip())
+        if count == 1:
+            return "\\n".join(context)
+    return None
 
 
 def quotas(weights, total):
@@ -384,7 +411,7 @@ def main():
     rows = read_table(args.table)
     taken = {(row["file"], row["old"]) for row in rows}
     groups = {}
-    for site, (unit, kind, raw, _, _) in pool.items():
+    for site, (unit, kind, raw, _, _, _) in pool.items():
         if (site[0], raw.strip()) not in taken and args.unit in (None, unit) and args.kind in (None, kind):
             groups.setdefault(unit, {}).setdefault(kind, []).append("%s:%d" % site)
 
@@ -420,7 +447,7 @@ def main():
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     new_rows = []
     for path, number in sorted(drawn):
-        unit, kind, raw, code, sites = pool[(path, number)]
+        unit, kind, raw, code, sites, above = pool[(path, number)]
         names = ["%s@%d" % (site[0], site[1]) for site in sites]
         site = sites[names.index(shuf(names, 1, args.seed, "%s:%d" % (path, number))[0])]
         new = mutate(raw, site).strip()
@@ -428,7 +455,7 @@ def main():
             sys.exit("draw.py: cannot apply %s on %s:%d" % (site[0], path, number))
         new_rows.append({"id": "M%02d" % next_id, "file": path, "line": str(number), "unit": unit,
                          "class": kind, "operator": site[0], "test": UNIT_TEST[unit], "state": "live",
-                         "draw": "seed %s on %s" % (args.seed, commit), "old": raw.strip(), "new": new,
+                         "draw": "seed %s on %s" % (args.seed, commit), "above": above, "old": raw.strip(), "new": new,
                          "note": ""})
         next_id += 1
 

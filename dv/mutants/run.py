@@ -15,7 +15,8 @@ import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
-COLUMNS = ["id", "file", "line", "unit", "class", "operator", "test", "state", "draw", "old", "new", "note"]
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "test", "state", "draw", "above", "old", "new",
+           "note"]
 COPIED = ["Makefile", "rtl", "dv", "sw"]
 REQUIRED_ROWS = 30
 BUILD_LIMIT = 1200
@@ -45,6 +46,35 @@ def read_table(path):
                 sys.exit("run.py: %s: row with %d fields: %s" % (path, len(fields), line.strip()))
             rows.append(dict(zip(COLUMNS, fields)))
     return rows
+
+
+# A row finds its line by text. The line's text, stripped of surrounding
+# white space, equals the old text and, where the row gives an above text, the
+# nearest non-blank lines above it equal that text, one line or several
+# joined by a literal \n in file order. Exactly one line must match.
+def find_line(lines, old, above):
+    """Line numbers of the file that the row's text selects."""
+    context = above.split("\\n") if above else []
+    found = []
+    previous = []
+    for number, text in enumerate(lines, 1):
+        if text.strip() == old and previous[len(previous) - len(context):] == context:
+            found.append(number)
+        if text.strip():
+            previous.append(text.strip())
+    return found
+
+
+def locate(row, root):
+    """(line number, problem) of a row in the files below root."""
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return None, "file %s not found" % row["file"]
+    with open(path) as handle:
+        found = find_line(handle.read().split("\n"), row["old"], row["above"])
+    if len(found) != 1:
+        return None, "old text on %d lines of %s" % (len(found), row["file"])
+    return found[0], None
 
 
 # ============================================================================
@@ -141,12 +171,12 @@ def mutant(row, scratch, logs, run_limit, keep):
     folder = os.path.join(scratch, row["id"])
     copy_repository(folder)
     path = os.path.join(folder, row["file"])
-    number = int(row["line"])
+    number, problem = locate(row, folder)
+    if problem:
+        shutil.rmtree(folder)
+        return "no-match", 0
     with open(path) as handle:
         lines = handle.read().split("\n")
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        shutil.rmtree(folder)
-        return "line-gone", 0
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(path, "w") as handle:
@@ -167,6 +197,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--only", nargs="*", help="row ids to run")
     parser.add_argument("--keep", action="store_true", help="keep the scratch copies")
+    parser.add_argument("--check", action="store_true", help="find every row's line and run nothing")
     args = parser.parse_args()
 
     started = time.time()
@@ -180,6 +211,21 @@ def main():
         if row not in live:
             say("%s %-9s %-24s %s:%s (%s)" % (row["id"], row["state"], row["test"], row["file"],
                                             row["line"], row["note"]))
+
+    # Every row must find its line before anything runs, and a row that does
+    # not is an error of the run
+    unplaced = []
+    for row in chosen:
+        number, problem = locate(row, ROOT)
+        if problem:
+            say("%s no-match  %-24s %s" % (row["id"], row["test"], problem))
+            unplaced.append(row)
+        elif str(number) != row["line"]:
+            say("%s moved     %s:%s is now line %d" % (row["id"], row["file"], row["line"], number))
+    if args.check:
+        say("mutants: %d of %d rows found their line" % (len(chosen) - len(unplaced), len(chosen)))
+        return 1 if unplaced else 0
+    chosen = [row for row in chosen if row not in unplaced]
 
     # Clean runs set each test's time limit, and a failing one voids its rows
     jobs = max(1, args.jobs)
@@ -200,7 +246,7 @@ def main():
                                                  row["line"], row["operator"], seconds))
             return outcome
 
-        outcomes = list(pool.map(one, chosen))
+        outcomes = list(pool.map(one, chosen)) + ["no-match"] * len(unplaced)
 
     count = {name: outcomes.count(name) for name in set(outcomes)}
     killed = count.get("killed", 0)
