@@ -215,8 +215,6 @@ module jf_qm (
 
   // verilog_format: off
   localparam integer AW     = JF_QUEUE_AW;
-  localparam integer CFG_W  = 2 + JF_CLASS_W + JF_COST_W + JF_BUDGET_W + JF_CAP_W;
-  localparam integer ST_W   = JF_INDEX_W + JF_COUNT_W + JF_BACKLOG_W + JF_GEN_W + JF_STALE_W + 1;
   localparam integer RSP_W  = JF_STATUS_W + JF_QID_W + JF_HANDLE_W;
   localparam integer RSP_CW = JF_RSP_FIFO_AW + 1;
 
@@ -313,14 +311,14 @@ module jf_qm (
 
   wire                      tbl_rd_en;
   wire [            AW-1:0] tbl_rd_queue;
-  wire [         CFG_W-1:0] cfg_rd_data;
-  wire [          ST_W-1:0] st_rd_data;
+  wire [     JF_QCFG_W-1:0] cfg_rd_data;
+  wire [    JF_ENQST_W-1:0] st_rd_data;
   wire                      cfg_wr_en;
   wire                      st_wr_en;
   wire                      rep_wr_en;
   wire [            AW-1:0] tbl_wr_queue;
-  wire [         CFG_W-1:0] cfg_wr_data;
-  wire [          ST_W-1:0] st_wr_data;
+  wire [     JF_QCFG_W-1:0] cfg_wr_data;
+  wire [    JF_ENQST_W-1:0] st_wr_data;
   wire [   JF_ENQREP_W-1:0] rep_wr_data;
   wire                      pay_wr_en;
   wire [    JF_INDEX_W-1:0] pay_wr_index;
@@ -354,8 +352,8 @@ module jf_qm (
   wire                      e3_write;
   wire [JF_QOP_FIELD_W-1:0] e3_field;
   wire [              31:0] e3_wdata;
-  wire [         CFG_W-1:0] e3_cfg_next;
-  wire [          ST_W-1:0] e3_st_next;
+  wire [     JF_QCFG_W-1:0] e3_cfg_next;
+  wire [    JF_ENQST_W-1:0] e3_st_next;
   wire [   JF_DEQREP_W-1:0] e3_deq_next;
   wire [    JF_COUNT_W-1:0] e3_occ_next;
 
@@ -364,8 +362,8 @@ module jf_qm (
   wire                      cmt_cfg_wr;
   wire                      cmt_rep_wr;
   wire [            AW-1:0] cmt_qaddr;
-  wire [          ST_W-1:0] st_new;
-  wire [         CFG_W-1:0] cfg_new;
+  wire [    JF_ENQST_W-1:0] st_new;
+  wire [     JF_QCFG_W-1:0] cfg_new;
   wire [   JF_ENQREP_W-1:0] rep_new;
 
   jf_qm_pipe u_pipe (

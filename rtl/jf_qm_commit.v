@@ -77,28 +77,12 @@ module jf_qm_commit (
   `include "jf_defs.vh"
 
   // ==========================================================================
-  // Word layouts
+  // Local definitions
   // ==========================================================================
 
   // verilog_format: off
-  localparam integer CFG_EN         = 0;
-  localparam integer CFG_REQ        = 1;
-  localparam integer CFG_CLASS_LSB  = 2;
-  localparam integer CFG_COST_LSB   = CFG_CLASS_LSB + JF_CLASS_W;
-  localparam integer CFG_BUDGET_LSB = CFG_COST_LSB + JF_COST_W;
-  localparam integer CFG_CAP_LSB    = CFG_BUDGET_LSB + JF_BUDGET_W;
-  localparam integer CFG_W          = CFG_CAP_LSB + JF_CAP_W;
-
-  localparam integer ST_TAIL_LSB    = 0;
-  localparam integer ST_COUNT_LSB   = ST_TAIL_LSB + JF_INDEX_W;
-  localparam integer ST_UNITS_LSB   = ST_COUNT_LSB + JF_COUNT_W;
-  localparam integer ST_GEN_LSB     = ST_UNITS_LSB + JF_BACKLOG_W;
-  localparam integer ST_MADE_LSB    = ST_GEN_LSB + JF_GEN_W;
-  localparam integer ST_FLUSH       = ST_MADE_LSB + JF_STALE_W;
-  localparam integer ST_W           = ST_FLUSH + 1;
-
-  localparam integer RSP_W          = JF_STATUS_W + JF_QID_W + JF_HANDLE_W;
-  localparam integer AW             = JF_QUEUE_AW;
+  localparam integer RSP_W = JF_STATUS_W + JF_QID_W + JF_HANDLE_W;
+  localparam integer AW    = JF_QUEUE_AW;
 
   localparam [1:0] SLOT_NONE = 2'd0;
   localparam [1:0] SLOT_BEAT = 2'd1;
@@ -125,8 +109,8 @@ module jf_qm_commit (
   input  wire                      e3_write;
   input  wire [JF_QOP_FIELD_W-1:0] e3_field;
   input  wire [31:0]               e3_wdata;
-  input  wire [CFG_W-1:0]          e3_cfg_next;
-  input  wire [ST_W-1:0]           e3_st_next;
+  input  wire [JF_QCFG_W-1:0]      e3_cfg_next;
+  input  wire [JF_ENQST_W-1:0]     e3_st_next;
   input  wire [JF_DEQREP_W-1:0]    e3_deq_next;
   input  wire [JF_COUNT_W-1:0]     e3_occ_next;
 
@@ -153,8 +137,8 @@ module jf_qm_commit (
   output wire                      cmt_cfg_wr;
   output wire                      cmt_rep_wr;
   output wire [AW-1:0]             cmt_qaddr;
-  output wire [ST_W-1:0]           st_new;
-  output wire [CFG_W-1:0]          cfg_new;
+  output wire [JF_ENQST_W-1:0]     st_new;
+  output wire [JF_QCFG_W-1:0]      cfg_new;
   output wire [JF_ENQREP_W-1:0]    rep_new;
   output wire                      pay_wr_en;
   output wire [JF_INDEX_W-1:0]     pay_wr_index;
@@ -212,8 +196,8 @@ module jf_qm_commit (
   reg                      e4_write;
   reg [JF_QOP_FIELD_W-1:0] e4_field;
   reg [              31:0] e4_wdata;
-  reg [         CFG_W-1:0] e4_cfg;
-  reg [          ST_W-1:0] e4_st;
+  reg [     JF_QCFG_W-1:0] e4_cfg;
+  reg [    JF_ENQST_W-1:0] e4_st;
   reg [   JF_DEQREP_W-1:0] e4_deq;
   reg [    JF_COUNT_W-1:0] e4_occ;
   reg                      e4_drain;
@@ -231,8 +215,8 @@ module jf_qm_commit (
       e4_write  <= 1'b0;
       e4_field  <= {JF_QOP_FIELD_W{1'b0}};
       e4_wdata  <= 32'd0;
-      e4_cfg    <= {CFG_W{1'b0}};
-      e4_st     <= {ST_W{1'b0}};
+      e4_cfg    <= {JF_QCFG_W{1'b0}};
+      e4_st     <= {JF_ENQST_W{1'b0}};
       e4_deq    <= {JF_DEQREP_W{1'b0}};
       e4_occ    <= {JF_COUNT_W{1'b0}};
       e4_drain  <= 1'b0;
@@ -261,18 +245,18 @@ module jf_qm_commit (
   wire e4_rcl = (e4_kind == SLOT_RCL);
 
   // Fields
-  wire e4_en = e4_cfg[CFG_EN];
-  wire e4_req = e4_cfg[CFG_REQ];
-  wire [JF_CLASS_W-1:0] e4_class = e4_cfg[CFG_CLASS_LSB+:JF_CLASS_W];
-  wire [JF_COST_W-1:0] e4_cost = e4_cfg[CFG_COST_LSB+:JF_COST_W];
-  wire [JF_BUDGET_W-1:0] e4_budget = e4_cfg[CFG_BUDGET_LSB+:JF_BUDGET_W];
-  wire [JF_CAP_W-1:0] e4_cap = e4_cfg[CFG_CAP_LSB+:JF_CAP_W];
-  wire [JF_INDEX_W-1:0] e4_tail = e4_st[ST_TAIL_LSB+:JF_INDEX_W];
-  wire [JF_COUNT_W-1:0] e4_count = e4_st[ST_COUNT_LSB+:JF_COUNT_W];
-  wire [JF_BACKLOG_W-1:0] e4_backlog = e4_st[ST_UNITS_LSB+:JF_BACKLOG_W];
-  wire [JF_GEN_W-1:0] e4_gen = e4_st[ST_GEN_LSB+:JF_GEN_W];
-  wire [JF_STALE_W-1:0] e4_made = e4_st[ST_MADE_LSB+:JF_STALE_W];
-  wire e4_flushing = e4_st[ST_FLUSH];
+  wire e4_en = e4_cfg[JF_QCFG_EN];
+  wire e4_req = e4_cfg[JF_QCFG_REQ];
+  wire [JF_CLASS_W-1:0] e4_class = e4_cfg[JF_QCFG_CLASS_LSB+:JF_CLASS_W];
+  wire [JF_COST_W-1:0] e4_cost = e4_cfg[JF_QCFG_COST_LSB+:JF_COST_W];
+  wire [JF_BUDGET_W-1:0] e4_budget = e4_cfg[JF_QCFG_BUDGET_LSB+:JF_BUDGET_W];
+  wire [JF_CAP_W-1:0] e4_cap = e4_cfg[JF_QCFG_CAP_LSB+:JF_CAP_W];
+  wire [JF_INDEX_W-1:0] e4_tail = e4_st[JF_ENQST_TAIL_LSB+:JF_INDEX_W];
+  wire [JF_COUNT_W-1:0] e4_count = e4_st[JF_ENQST_COUNT_LSB+:JF_COUNT_W];
+  wire [JF_BACKLOG_W-1:0] e4_backlog = e4_st[JF_ENQST_UNITS_LSB+:JF_BACKLOG_W];
+  wire [JF_GEN_W-1:0] e4_gen = e4_st[JF_ENQST_GEN_LSB+:JF_GEN_W];
+  wire [JF_STALE_W-1:0] e4_made = e4_st[JF_ENQST_MADE_LSB+:JF_STALE_W];
+  wire e4_flushing = e4_st[JF_ENQST_FLUSH];
 
   // Dequeue state with the pops of the previous cycle
   wire e4_dq_hit = dq_valid && (dq_qaddr == e4_qaddr);

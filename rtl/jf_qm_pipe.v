@@ -73,33 +73,17 @@ module jf_qm_pipe (
   `include "jf_defs.vh"
 
   // ==========================================================================
-  // Word layouts
+  // Local definitions
   // ==========================================================================
 
   // verilog_format: off
-  localparam integer CFG_EN         = 0;
-  localparam integer CFG_REQ        = 1;
-  localparam integer CFG_CLASS_LSB  = 2;
-  localparam integer CFG_COST_LSB   = CFG_CLASS_LSB + JF_CLASS_W;
-  localparam integer CFG_BUDGET_LSB = CFG_COST_LSB + JF_COST_W;
-  localparam integer CFG_CAP_LSB    = CFG_BUDGET_LSB + JF_BUDGET_W;
-  localparam integer CFG_W          = CFG_CAP_LSB + JF_CAP_W;
-
-  localparam integer ST_TAIL_LSB    = 0;
-  localparam integer ST_COUNT_LSB   = ST_TAIL_LSB + JF_INDEX_W;
-  localparam integer ST_UNITS_LSB   = ST_COUNT_LSB + JF_COUNT_W;
-  localparam integer ST_GEN_LSB     = ST_UNITS_LSB + JF_BACKLOG_W;
-  localparam integer ST_MADE_LSB    = ST_GEN_LSB + JF_GEN_W;
-  localparam integer ST_FLUSH       = ST_MADE_LSB + JF_STALE_W;
-  localparam integer ST_W           = ST_FLUSH + 1;
-
-  localparam integer AW             = JF_QUEUE_AW;
+  localparam integer AW    = JF_QUEUE_AW;
 
   localparam [1:0] SLOT_NONE = 2'd0;
   localparam [1:0] SLOT_BEAT = 2'd1;
   localparam [1:0] SLOT_QOP  = 2'd2;
 
-  localparam [CFG_W-1:0] CFG_RESET = {
+  localparam [JF_QCFG_W-1:0] CFG_RESET = {
     JF_DEF_CAP, JF_DEF_BUDGET, JF_DEF_COST, JF_DEF_CLASS, 1'b0, 1'b1
   };
   localparam [AW-1:0]          LAST_QUEUE  = {AW{1'b1}};
@@ -132,15 +116,15 @@ module jf_qm_pipe (
   // Per-queue tables
   output wire                      tbl_rd_en;
   output wire [AW-1:0]             tbl_rd_queue;
-  input  wire [CFG_W-1:0]          cfg_rd_data;
-  input  wire [ST_W-1:0]           st_rd_data;
+  input  wire [JF_QCFG_W-1:0]      cfg_rd_data;
+  input  wire [JF_ENQST_W-1:0]     st_rd_data;
   input  wire [JF_DEQREP_W-1:0]    aft_rep_data;
   output wire                      cfg_wr_en;
   output wire                      st_wr_en;
   output wire                      rep_wr_en;
   output wire [AW-1:0]             tbl_wr_queue;
-  output wire [CFG_W-1:0]          cfg_wr_data;
-  output wire [ST_W-1:0]           st_wr_data;
+  output wire [JF_QCFG_W-1:0]      cfg_wr_data;
+  output wire [JF_ENQST_W-1:0]     st_wr_data;
   output wire [JF_ENQREP_W-1:0]    rep_wr_data;
 
   // Decision bus
@@ -167,8 +151,8 @@ module jf_qm_pipe (
   output reg                       e3_write;
   output reg  [JF_QOP_FIELD_W-1:0] e3_field;
   output reg  [31:0]               e3_wdata;
-  output wire [CFG_W-1:0]          e3_cfg_next;
-  output wire [ST_W-1:0]           e3_st_next;
+  output wire [JF_QCFG_W-1:0]      e3_cfg_next;
+  output wire [JF_ENQST_W-1:0]     e3_st_next;
   output wire [JF_DEQREP_W-1:0]    e3_deq_next;
   output wire [JF_COUNT_W-1:0]     e3_occ_next;
 
@@ -177,8 +161,8 @@ module jf_qm_pipe (
   input  wire                      cmt_cfg_wr;
   input  wire                      cmt_rep_wr;
   input  wire [AW-1:0]             cmt_qaddr;
-  input  wire [ST_W-1:0]           st_new;
-  input  wire [CFG_W-1:0]          cfg_new;
+  input  wire [JF_ENQST_W-1:0]     st_new;
+  input  wire [JF_QCFG_W-1:0]      cfg_new;
   input  wire [JF_ENQREP_W-1:0]    rep_new;
 
   // Status
@@ -303,9 +287,9 @@ module jf_qm_pipe (
   reg  [JF_QOP_FIELD_W-1:0] e1_field;
   reg  [              31:0] e1_wdata;
   reg                       e1_fwd_st_hit;
-  reg  [          ST_W-1:0] e1_fwd_st;
+  reg  [    JF_ENQST_W-1:0] e1_fwd_st;
   reg                       e1_fwd_cfg_hit;
-  reg  [         CFG_W-1:0] e1_fwd_cfg;
+  reg  [     JF_QCFG_W-1:0] e1_fwd_cfg;
   reg                       e1_fwd_deq_hit;
   reg  [   JF_DEQREP_W-1:0] e1_fwd_deq;
 
@@ -323,9 +307,9 @@ module jf_qm_pipe (
       e1_field       <= {JF_QOP_FIELD_W{1'b0}};
       e1_wdata       <= 32'd0;
       e1_fwd_st_hit  <= 1'b0;
-      e1_fwd_st      <= {ST_W{1'b0}};
+      e1_fwd_st      <= {JF_ENQST_W{1'b0}};
       e1_fwd_cfg_hit <= 1'b0;
-      e1_fwd_cfg     <= {CFG_W{1'b0}};
+      e1_fwd_cfg     <= {JF_QCFG_W{1'b0}};
       e1_fwd_deq_hit <= 1'b0;
       e1_fwd_deq     <= {JF_DEQREP_W{1'b0}};
     end else begin
@@ -351,7 +335,7 @@ module jf_qm_pipe (
 
   // Enqueue state, newest commit first
   wire e1_cmt_st_hit = cmt_st_wr && (cmt_qaddr == e1_qaddr);
-  wire [ST_W-1:0] e1_st = e1_cmt_st_hit ? st_new : e1_fwd_st_hit ? e1_fwd_st : st_rd_data;
+  wire [JF_ENQST_W-1:0] e1_st = e1_cmt_st_hit ? st_new : e1_fwd_st_hit ? e1_fwd_st : st_rd_data;
 
   // Dequeue state, newest decision first
   wire e1_dq_hit = dq_valid && (dq_qaddr == e1_qaddr);
@@ -359,7 +343,7 @@ module jf_qm_pipe (
 
   // Configuration as committed
   wire e1_cmt_cfg_hit = cmt_cfg_wr && (cmt_qaddr == e1_qaddr);
-  wire [CFG_W-1:0] e1_cfg_base = e1_cmt_cfg_hit ? cfg_new : e1_fwd_cfg_hit ? e1_fwd_cfg : cfg_rd_data;
+  wire [JF_QCFG_W-1:0] e1_cfg_base = e1_cmt_cfg_hit ? cfg_new : e1_fwd_cfg_hit ? e1_fwd_cfg : cfg_rd_data;
 
   // Register writes still ahead in E2 and E3. Their field values are known
   // now, while the enable they produce is only known at their commit and
@@ -380,10 +364,10 @@ module jf_qm_pipe (
   reg [JF_CAP_W-1:0] e1_cap;
 
   always @* begin
-    e1_class  = e1_cfg_base[CFG_CLASS_LSB+:JF_CLASS_W];
-    e1_cost   = e1_cfg_base[CFG_COST_LSB+:JF_COST_W];
-    e1_budget = e1_cfg_base[CFG_BUDGET_LSB+:JF_BUDGET_W];
-    e1_cap    = e1_cfg_base[CFG_CAP_LSB+:JF_CAP_W];
+    e1_class  = e1_cfg_base[JF_QCFG_CLASS_LSB+:JF_CLASS_W];
+    e1_cost   = e1_cfg_base[JF_QCFG_COST_LSB+:JF_COST_W];
+    e1_budget = e1_cfg_base[JF_QCFG_BUDGET_LSB+:JF_BUDGET_W];
+    e1_cap    = e1_cfg_base[JF_QCFG_CAP_LSB+:JF_CAP_W];
 
     // Older write first, so the younger one wins
     if (e1_e3_wr) begin
@@ -406,8 +390,8 @@ module jf_qm_pipe (
     end
   end
 
-  wire [CFG_W-1:0] e1_cfg = {
-    e1_cap, e1_budget, e1_cost, e1_class, e1_cfg_base[CFG_REQ], e1_cfg_base[CFG_EN]
+  wire [JF_QCFG_W-1:0] e1_cfg = {
+    e1_cap, e1_budget, e1_cost, e1_class, e1_cfg_base[JF_QCFG_REQ], e1_cfg_base[JF_QCFG_EN]
   };
 
   // ==========================================================================
@@ -421,8 +405,8 @@ module jf_qm_pipe (
   reg [JF_UNITS_W-1:0] e2_units;
   reg [JF_LEN_W-1:0] e2_len;
   reg [JF_HANDLE_W-1:0] e2_handle;
-  reg [CFG_W-1:0] e2_cfg;
-  reg [ST_W-1:0] e2_st;
+  reg [JF_QCFG_W-1:0] e2_cfg;
+  reg [JF_ENQST_W-1:0] e2_st;
   reg [JF_DEQREP_W-1:0] e2_deq;
 
   always @(posedge clk or negedge rst_n) begin
@@ -439,8 +423,8 @@ module jf_qm_pipe (
       e2_write   <= 1'b0;
       e2_field   <= {JF_QOP_FIELD_W{1'b0}};
       e2_wdata   <= 32'd0;
-      e2_cfg     <= {CFG_W{1'b0}};
-      e2_st      <= {ST_W{1'b0}};
+      e2_cfg     <= {JF_QCFG_W{1'b0}};
+      e2_st      <= {JF_ENQST_W{1'b0}};
       e2_deq     <= {JF_DEQREP_W{1'b0}};
     end else begin
       e2_kind    <= e1_kind;
@@ -461,17 +445,18 @@ module jf_qm_pipe (
     end
   end
 
-  assign qm_e2_class  = e2_cfg[CFG_CLASS_LSB+:JF_CLASS_W];
-  assign qm_e2_cost   = e2_cfg[CFG_COST_LSB+:JF_COST_W];
-  assign qm_e2_budget = e2_cfg[CFG_BUDGET_LSB+:JF_BUDGET_W];
+  assign qm_e2_class  = e2_cfg[JF_QCFG_CLASS_LSB+:JF_CLASS_W];
+  assign qm_e2_cost   = e2_cfg[JF_QCFG_COST_LSB+:JF_COST_W];
+  assign qm_e2_budget = e2_cfg[JF_QCFG_BUDGET_LSB+:JF_BUDGET_W];
 
   // Only the enable bits can still change
   wire e2_cmt_st_hit = cmt_st_wr && (cmt_qaddr == e2_qaddr);
   wire e2_cmt_cfg_hit = cmt_cfg_wr && (cmt_qaddr == e2_qaddr);
   wire e2_dq_hit = dq_valid && (dq_qaddr == e2_qaddr);
-  wire [ST_W-1:0] e2_st_next = e2_cmt_st_hit ? st_new : e2_st;
-  wire [CFG_W-1:0] e2_cfg_next = {
-    e2_cfg[CFG_W-1:CFG_CLASS_LSB], e2_cmt_cfg_hit ? cfg_new[CFG_REQ:CFG_EN] : e2_cfg[CFG_REQ:CFG_EN]
+  wire [JF_ENQST_W-1:0] e2_st_next = e2_cmt_st_hit ? st_new : e2_st;
+  wire [JF_QCFG_W-1:0] e2_cfg_next = {
+    e2_cfg[JF_QCFG_W-1:JF_QCFG_CLASS_LSB],
+    e2_cmt_cfg_hit ? cfg_new[JF_QCFG_REQ:JF_QCFG_EN] : e2_cfg[JF_QCFG_REQ:JF_QCFG_EN]
   };
   wire [JF_DEQREP_W-1:0] e2_deq_next = e2_dq_hit ? dq_deq : e2_deq;
 
@@ -479,8 +464,8 @@ module jf_qm_pipe (
   // E3 : occupancy
   // ==========================================================================
 
-  reg [CFG_W-1:0] e3_cfg;
-  reg [ST_W-1:0] e3_st;
+  reg [JF_QCFG_W-1:0] e3_cfg;
+  reg [JF_ENQST_W-1:0] e3_st;
   reg [JF_DEQREP_W-1:0] e3_deq;
 
   always @(posedge clk or negedge rst_n) begin
@@ -497,8 +482,8 @@ module jf_qm_pipe (
       e3_write   <= 1'b0;
       e3_field   <= {JF_QOP_FIELD_W{1'b0}};
       e3_wdata   <= 32'd0;
-      e3_cfg     <= {CFG_W{1'b0}};
-      e3_st      <= {ST_W{1'b0}};
+      e3_cfg     <= {JF_QCFG_W{1'b0}};
+      e3_st      <= {JF_ENQST_W{1'b0}};
       e3_deq     <= {JF_DEQREP_W{1'b0}};
     end else begin
       e3_kind    <= e2_kind;
@@ -524,13 +509,14 @@ module jf_qm_pipe (
   wire e3_dq_hit = dq_valid && (dq_qaddr == e3_qaddr);
   assign e3_st_next = e3_cmt_st_hit ? st_new : e3_st;
   assign e3_cfg_next = {
-    e3_cfg[CFG_W-1:CFG_CLASS_LSB], e3_cmt_cfg_hit ? cfg_new[CFG_REQ:CFG_EN] : e3_cfg[CFG_REQ:CFG_EN]
+    e3_cfg[JF_QCFG_W-1:JF_QCFG_CLASS_LSB],
+    e3_cmt_cfg_hit ? cfg_new[JF_QCFG_REQ:JF_QCFG_EN] : e3_cfg[JF_QCFG_REQ:JF_QCFG_EN]
   };
   assign e3_deq_next = e3_dq_hit ? dq_deq : e3_deq;
 
   // Pops decided in the cycle before the commit are taken out in E4
   assign e3_occ_next =
-      e3_st_next[ST_COUNT_LSB+:JF_COUNT_W] - e3_deq_next[JF_DEQREP_COUNT_LSB+:JF_COUNT_W];
+      e3_st_next[JF_ENQST_COUNT_LSB+:JF_COUNT_W] - e3_deq_next[JF_DEQREP_COUNT_LSB+:JF_COUNT_W];
 
   // ==========================================================================
   // Initialization sweep and table writes
@@ -556,7 +542,7 @@ module jf_qm_pipe (
   assign rep_wr_en = init_busy || cmt_rep_wr;
   assign tbl_wr_queue = init_busy ? init_queue : cmt_qaddr;
   assign cfg_wr_data = init_busy ? CFG_RESET : cfg_new;
-  assign st_wr_data = init_busy ? {ST_W{1'b0}} : st_new;
+  assign st_wr_data = init_busy ? {JF_ENQST_W{1'b0}} : st_new;
   assign rep_wr_data = init_busy ? {JF_ENQREP_W{1'b0}} : rep_new;
 
   assign busy = (e0_kind != SLOT_NONE) || (e1_kind != SLOT_NONE) || (e2_kind != SLOT_NONE) ||

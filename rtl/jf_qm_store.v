@@ -38,8 +38,6 @@ module jf_qm_store (
   // verilog_format: off
   localparam integer AW    = JF_QUEUE_AW;
   localparam integer IW    = JF_INDEX_W;
-  localparam integer CFG_W = 2 + JF_CLASS_W + JF_COST_W + JF_BUDGET_W + JF_CAP_W;
-  localparam integer ST_W  = JF_INDEX_W + JF_COUNT_W + JF_BACKLOG_W + JF_GEN_W + JF_STALE_W + 1;
   // verilog_format: on
 
   // verilog_format: off
@@ -48,14 +46,14 @@ module jf_qm_store (
   // Enqueue pipeline tables
   input  wire                   tbl_rd_en;
   input  wire [AW-1:0]          tbl_rd_queue;
-  output wire [CFG_W-1:0]       cfg_rd_data;
-  output wire [ST_W-1:0]        st_rd_data;
+  output wire [JF_QCFG_W-1:0]   cfg_rd_data;
+  output wire [JF_ENQST_W-1:0]  st_rd_data;
   input  wire                   cfg_wr_en;
   input  wire                   st_wr_en;
   input  wire                   rep_wr_en;
   input  wire [AW-1:0]          tbl_wr_queue;
-  input  wire [CFG_W-1:0]       cfg_wr_data;
-  input  wire [ST_W-1:0]        st_wr_data;
+  input  wire [JF_QCFG_W-1:0]   cfg_wr_data;
+  input  wire [JF_ENQST_W-1:0]  st_wr_data;
   input  wire [JF_ENQREP_W-1:0] rep_wr_data;
 
   // Commit writes
@@ -85,7 +83,7 @@ module jf_qm_store (
   // Configuration
   jf_ram_1r1w #(
       .DEPTH (JF_QUEUES),
-      .WIDTH (CFG_W),
+      .WIDTH (JF_QCFG_W),
       .ADDR_W(AW)
   ) u_config (
       .clk    (clk),
@@ -100,7 +98,7 @@ module jf_qm_store (
   // Enqueue state
   jf_ram_1r1w #(
       .DEPTH (JF_QUEUES),
-      .WIDTH (ST_W),
+      .WIDTH (JF_ENQST_W),
       .ADDR_W(AW)
   ) u_enq_state (
       .clk    (clk),

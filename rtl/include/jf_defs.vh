@@ -132,6 +132,24 @@ localparam integer JF_ENQREP_UNITS_LSB = JF_COUNT_W;
 localparam integer JF_ENQREP_GEN_LSB   = JF_COUNT_W + JF_BACKLOG_W;
 localparam integer JF_ENQREP_W         = JF_COUNT_W + JF_BACKLOG_W + JF_GEN_W;
 
+// Queue configuration: {cap, budget, cost, class, enable request, enabled}
+localparam integer JF_QCFG_EN         = 0;
+localparam integer JF_QCFG_REQ        = 1;
+localparam integer JF_QCFG_CLASS_LSB  = 2;
+localparam integer JF_QCFG_COST_LSB   = JF_QCFG_CLASS_LSB + JF_CLASS_W;
+localparam integer JF_QCFG_BUDGET_LSB = JF_QCFG_COST_LSB + JF_COST_W;
+localparam integer JF_QCFG_CAP_LSB    = JF_QCFG_BUDGET_LSB + JF_BUDGET_W;
+localparam integer JF_QCFG_W          = JF_QCFG_CAP_LSB + JF_CAP_W;
+
+// Enqueue state: {flushing, stale made, generation, enqueue units, enqueue count, tail}
+localparam integer JF_ENQST_TAIL_LSB  = 0;
+localparam integer JF_ENQST_COUNT_LSB = JF_ENQST_TAIL_LSB + JF_INDEX_W;
+localparam integer JF_ENQST_UNITS_LSB = JF_ENQST_COUNT_LSB + JF_COUNT_W;
+localparam integer JF_ENQST_GEN_LSB   = JF_ENQST_UNITS_LSB + JF_BACKLOG_W;
+localparam integer JF_ENQST_MADE_LSB  = JF_ENQST_GEN_LSB + JF_GEN_W;
+localparam integer JF_ENQST_FLUSH     = JF_ENQST_MADE_LSB + JF_STALE_W;
+localparam integer JF_ENQST_W         = JF_ENQST_FLUSH + 1;
+
 // Dequeue state and replica: {stale dropped, dequeue units, dequeue count}
 localparam integer JF_DEQREP_COUNT_LSB = 0;
 localparam integer JF_DEQREP_UNITS_LSB = JF_COUNT_W;
