@@ -236,7 +236,6 @@ module jf_pifo_top (
       .m_rsp_tdata          (m_rsp_tdata),
       .time_ns              (time_ns),
       .regs_init_done       (regs_init_done),
-      .regs_policy          (regs_policy),
       .regs_queue_count     (regs_queue_count),
       .regs_drain           (regs_drain),
       .regs_qop_valid       (regs_qop_valid),

@@ -13,7 +13,6 @@ module jf_qm (
     m_rsp_tdata,
     time_ns,
     regs_init_done,
-    regs_policy,
     regs_queue_count,
     regs_drain,
     regs_qop_valid,
@@ -113,7 +112,6 @@ module jf_qm (
 
   // Global configuration
   input  wire                      regs_init_done;
-  input  wire [JF_POLICY_W-1:0]    regs_policy;
   input  wire [JF_QCOUNT_W-1:0]    regs_queue_count;
   input  wire                      regs_drain;
 
@@ -571,7 +569,6 @@ module jf_qm (
   wire             rsp_empty;
   wire [RSP_W-1:0] rsp_rd_data;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   jf_fifo #(
       .DEPTH(JF_RSP_FIFO_DEPTH),
       .AW   (JF_RSP_FIFO_AW),
@@ -587,7 +584,6 @@ module jf_qm (
       .full   (),
       .count  ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign m_rsp_tvalid = !rsp_empty;
   assign m_rsp_tdata  = {{(JF_RSP_DATA_W - RSP_W) {1'b0}}, rsp_rd_data};
@@ -614,10 +610,5 @@ module jf_qm (
 
   assign qm_dbg_queued = queued;
   assign qm_idle       = !pipe_busy && rsp_empty && (queued == {JF_DCOUNT_W{1'b0}});
-
-  // The policy is the rank engine's concern
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_policy = |regs_policy;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

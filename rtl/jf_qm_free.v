@@ -184,7 +184,6 @@ module jf_qm_free (
 
   wire hold_wr = rcl_alloc_valid && !hold_full;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   jf_fifo #(
       .DEPTH(HOLD_DEPTH),
       .AW   (HOLD_AW),
@@ -200,7 +199,6 @@ module jf_qm_free (
       .full   (hold_full),
       .count  ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign qm_rcl_alloc_ready = !hold_full;
 

@@ -18,3 +18,11 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'JF_*"
 lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: 'qm_qop_commit_*"
 lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: '*_dbg_*"
 lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: 'aft_pop_index'"
+
+// The response FIFO of jf_qm cannot fill, because a beat is taken only while
+// rsp_owed leaves a slot for its response, so its full flag and level stay
+// open. The walker index FIFO of jf_qm_free is read by its empty and full
+// flags alone, so its level stays open.
+lint_off -rule PINCONNECTEMPTY -file "*jf_qm.v" -match "*empty reference: 'full'"
+lint_off -rule PINCONNECTEMPTY -file "*jf_qm.v" -match "*empty reference: 'count'"
+lint_off -rule PINCONNECTEMPTY -file "*jf_qm_free.v" -match "*empty reference: 'count'"

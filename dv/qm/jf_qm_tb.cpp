@@ -407,7 +407,6 @@ void Bench::drive_early() {
 
   // Registers
   d.regs_init_done   = regs_init_;
-  d.regs_policy      = static_cast<uint8_t>(now_ / 1000 % 5);
   d.regs_queue_count = static_cast<uint16_t>(queue_count_);
   d.regs_drain       = drain_;
   if (!op_valid_ && !op_outstanding_ && regs_init_ && !quiet_ && rng_.chance(k_.qop)) {
