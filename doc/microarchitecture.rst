@@ -29,7 +29,10 @@ regs\_    jf_regs       AXI4-Lite slave, global registers, counters, drain
 ========= ============= ========================================================
 
 ``jf_rank_clamp`` is a combinational module owned by the rank engine and
-instantiated in the tracker, where keys enter the tree.
+instantiated in the tracker, where keys enter the tree. ``jf_regs`` holds the
+register file, the counters and the drain handshake. Its AXI4-Lite channels
+and the per-queue operation port sit in ``jf_regs_axil``, and each per-queue
+counter table in ``jf_regs_count_table``.
 
 All RTL includes ``jf_params.vh`` and ``jf_defs.vh`` inside the module body.
 The small build defines ``JF_CFG_SMALL`` and changes only those values.

@@ -21,5 +21,6 @@ rtl/jf_deq.v
 rtl/jf_reclaim_fifo.v
 rtl/jf_reclaim.v
 rtl/jf_regs_count_table.v
+rtl/jf_regs_axil.v
 rtl/jf_regs.v
 rtl/jf_pifo_top.v
