@@ -339,21 +339,21 @@ module jf_qm (
   wire                      dq_stale;
   wire                      dq_last;
   wire [   JF_DEQREP_W-1:0] dq_deq;
-  wire [               1:0] e3_kind;
-  wire [            AW-1:0] e3_qaddr;
-  wire [      JF_QID_W-1:0] e3_qfield;
-  wire                      e3_real;
-  wire                      e3_bad;
-  wire [    JF_UNITS_W-1:0] e3_units;
-  wire [      JF_LEN_W-1:0] e3_len;
-  wire [   JF_HANDLE_W-1:0] e3_handle;
-  wire                      e3_write;
-  wire [JF_QOP_FIELD_W-1:0] e3_field;
-  wire [              31:0] e3_wdata;
-  wire [     JF_QCFG_W-1:0] e3_cfg_next;
-  wire [    JF_ENQST_W-1:0] e3_st_next;
-  wire [   JF_DEQREP_W-1:0] e3_deq_next;
-  wire [    JF_COUNT_W-1:0] e3_occ_next;
+  wire [               1:0] kind_e3;
+  wire [            AW-1:0] qaddr_e3;
+  wire [      JF_QID_W-1:0] qfield_e3;
+  wire                      real_e3;
+  wire                      bad_e3;
+  wire [    JF_UNITS_W-1:0] units_e3;
+  wire [      JF_LEN_W-1:0] len_e3;
+  wire [   JF_HANDLE_W-1:0] handle_e3;
+  wire                      write_e3;
+  wire [JF_QOP_FIELD_W-1:0] field_e3;
+  wire [              31:0] wdata_e3;
+  wire [     JF_QCFG_W-1:0] cfg_next_e3;
+  wire [    JF_ENQST_W-1:0] st_next_e3;
+  wire [   JF_DEQREP_W-1:0] deq_next_e3;
+  wire [    JF_COUNT_W-1:0] occ_next_e3;
 
   // Commit bus inside the pipeline
   wire                      cmt_st_wr;
@@ -405,21 +405,21 @@ module jf_qm (
       .dq_stale        (dq_stale),
       .dq_last         (dq_last),
       .dq_deq          (dq_deq),
-      .e3_kind         (e3_kind),
-      .e3_qaddr        (e3_qaddr),
-      .e3_qfield       (e3_qfield),
-      .e3_real         (e3_real),
-      .e3_bad          (e3_bad),
-      .e3_units        (e3_units),
-      .e3_len          (e3_len),
-      .e3_handle       (e3_handle),
-      .e3_write        (e3_write),
-      .e3_field        (e3_field),
-      .e3_wdata        (e3_wdata),
-      .e3_cfg_next     (e3_cfg_next),
-      .e3_st_next      (e3_st_next),
-      .e3_deq_next     (e3_deq_next),
-      .e3_occ_next     (e3_occ_next),
+      .kind_e3         (kind_e3),
+      .qaddr_e3        (qaddr_e3),
+      .qfield_e3       (qfield_e3),
+      .real_e3         (real_e3),
+      .bad_e3          (bad_e3),
+      .units_e3        (units_e3),
+      .len_e3          (len_e3),
+      .handle_e3       (handle_e3),
+      .write_e3        (write_e3),
+      .field_e3        (field_e3),
+      .wdata_e3        (wdata_e3),
+      .cfg_next_e3     (cfg_next_e3),
+      .st_next_e3      (st_next_e3),
+      .deq_next_e3     (deq_next_e3),
+      .occ_next_e3     (occ_next_e3),
       .cmt_st_wr       (cmt_st_wr),
       .cmt_cfg_wr      (cmt_cfg_wr),
       .cmt_rep_wr      (cmt_rep_wr),
@@ -435,21 +435,21 @@ module jf_qm (
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_drain          (regs_drain),
-      .e3_kind             (e3_kind),
-      .e3_qaddr            (e3_qaddr),
-      .e3_qfield           (e3_qfield),
-      .e3_real             (e3_real),
-      .e3_bad              (e3_bad),
-      .e3_units            (e3_units),
-      .e3_len              (e3_len),
-      .e3_handle           (e3_handle),
-      .e3_write            (e3_write),
-      .e3_field            (e3_field),
-      .e3_wdata            (e3_wdata),
-      .e3_cfg_next         (e3_cfg_next),
-      .e3_st_next          (e3_st_next),
-      .e3_deq_next         (e3_deq_next),
-      .e3_occ_next         (e3_occ_next),
+      .kind_e3             (kind_e3),
+      .qaddr_e3            (qaddr_e3),
+      .qfield_e3           (qfield_e3),
+      .real_e3             (real_e3),
+      .bad_e3              (bad_e3),
+      .units_e3            (units_e3),
+      .len_e3              (len_e3),
+      .handle_e3           (handle_e3),
+      .write_e3            (write_e3),
+      .field_e3            (field_e3),
+      .wdata_e3            (wdata_e3),
+      .cfg_next_e3         (cfg_next_e3),
+      .st_next_e3          (st_next_e3),
+      .deq_next_e3         (deq_next_e3),
+      .occ_next_e3         (occ_next_e3),
       .dq_valid            (dq_valid),
       .dq_qaddr            (dq_qaddr),
       .dq_stale            (dq_stale),

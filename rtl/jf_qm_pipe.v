@@ -43,21 +43,21 @@ module jf_qm_pipe (
     dq_stale,
     dq_last,
     dq_deq,
-    e3_kind,
-    e3_qaddr,
-    e3_qfield,
-    e3_real,
-    e3_bad,
-    e3_units,
-    e3_len,
-    e3_handle,
-    e3_write,
-    e3_field,
-    e3_wdata,
-    e3_cfg_next,
-    e3_st_next,
-    e3_deq_next,
-    e3_occ_next,
+    kind_e3,
+    qaddr_e3,
+    qfield_e3,
+    real_e3,
+    bad_e3,
+    units_e3,
+    len_e3,
+    handle_e3,
+    write_e3,
+    field_e3,
+    wdata_e3,
+    cfg_next_e3,
+    st_next_e3,
+    deq_next_e3,
+    occ_next_e3,
     cmt_st_wr,
     cmt_cfg_wr,
     cmt_rep_wr,
@@ -140,21 +140,21 @@ module jf_qm_pipe (
   output reg  [JF_DEQREP_W-1:0]    dq_deq;
 
   // Slot in E3, to the commit stage
-  output reg  [1:0]                e3_kind;
-  output reg  [AW-1:0]             e3_qaddr;
-  output reg  [JF_QID_W-1:0]       e3_qfield;
-  output reg                       e3_real;
-  output reg                       e3_bad;
-  output reg  [JF_UNITS_W-1:0]     e3_units;
-  output reg  [JF_LEN_W-1:0]       e3_len;
-  output reg  [JF_HANDLE_W-1:0]    e3_handle;
-  output reg                       e3_write;
-  output reg  [JF_QOP_FIELD_W-1:0] e3_field;
-  output reg  [31:0]               e3_wdata;
-  output wire [JF_QCFG_W-1:0]      e3_cfg_next;
-  output wire [JF_ENQST_W-1:0]     e3_st_next;
-  output wire [JF_DEQREP_W-1:0]    e3_deq_next;
-  output wire [JF_COUNT_W-1:0]     e3_occ_next;
+  output reg  [1:0]                kind_e3;
+  output reg  [AW-1:0]             qaddr_e3;
+  output reg  [JF_QID_W-1:0]       qfield_e3;
+  output reg                       real_e3;
+  output reg                       bad_e3;
+  output reg  [JF_UNITS_W-1:0]     units_e3;
+  output reg  [JF_LEN_W-1:0]       len_e3;
+  output reg  [JF_HANDLE_W-1:0]    handle_e3;
+  output reg                       write_e3;
+  output reg  [JF_QOP_FIELD_W-1:0] field_e3;
+  output reg  [31:0]               wdata_e3;
+  output wire [JF_QCFG_W-1:0]      cfg_next_e3;
+  output wire [JF_ENQST_W-1:0]     st_next_e3;
+  output wire [JF_DEQREP_W-1:0]    deq_next_e3;
+  output wire [JF_COUNT_W-1:0]     occ_next_e3;
 
   // Commit bus
   input  wire                      cmt_st_wr;
@@ -207,316 +207,316 @@ module jf_qm_pipe (
   // E0 : slot register and table reads
   // ==========================================================================
 
-  reg [               1:0] e0_kind;
-  reg [            AW-1:0] e0_qaddr;
-  reg [ JF_ENQ_DATA_W-1:0] e0_beat;
-  reg [     JF_TIME_W-1:0] e0_time;
-  reg                      e0_write;
-  reg [JF_QOP_FIELD_W-1:0] e0_field;
-  reg [              31:0] e0_wdata;
+  reg [               1:0] kind_e0;
+  reg [            AW-1:0] qaddr_e0;
+  reg [ JF_ENQ_DATA_W-1:0] beat_e0;
+  reg [     JF_TIME_W-1:0] time_e0;
+  reg                      write_e0;
+  reg [JF_QOP_FIELD_W-1:0] field_e0;
+  reg [              31:0] wdata_e0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e0_kind  <= SLOT_NONE;
-      e0_qaddr <= {AW{1'b0}};
-      e0_beat  <= {JF_ENQ_DATA_W{1'b0}};
-      e0_time  <= {JF_TIME_W{1'b0}};
-      e0_write <= 1'b0;
-      e0_field <= {JF_QOP_FIELD_W{1'b0}};
-      e0_wdata <= 32'd0;
+      kind_e0  <= SLOT_NONE;
+      qaddr_e0 <= {AW{1'b0}};
+      beat_e0  <= {JF_ENQ_DATA_W{1'b0}};
+      time_e0  <= {JF_TIME_W{1'b0}};
+      write_e0 <= 1'b0;
+      field_e0 <= {JF_QOP_FIELD_W{1'b0}};
+      wdata_e0 <= 32'd0;
     end else begin
-      e0_kind  <= in_kind;
-      e0_qaddr <= in_qaddr;
-      e0_beat  <= in_beat;
-      e0_time  <= in_time;
-      e0_write <= in_op_write;
-      e0_field <= in_op_field;
-      e0_wdata <= in_op_wdata;
+      kind_e0  <= in_kind;
+      qaddr_e0 <= in_qaddr;
+      beat_e0  <= in_beat;
+      time_e0  <= in_time;
+      write_e0 <= in_op_write;
+      field_e0 <= in_op_field;
+      wdata_e0 <= in_op_wdata;
     end
   end
 
   // Beat fields
-  wire [JF_QID_W-1:0] e0_qfield = e0_beat[JF_ENQ_QUEUE_LSB+:JF_QID_W];
-  wire [JF_LEN_W-1:0] e0_len = e0_beat[JF_ENQ_LEN_LSB+:JF_LEN_W];
-  wire [JF_HANDLE_W-1:0] e0_handle = e0_beat[JF_ENQ_HANDLE_LSB+:JF_HANDLE_W];
-  wire [JF_HRANK_W-1:0] e0_hrank = e0_beat[JF_ENQ_HRANK_LSB+:JF_HRANK_W];
-  wire e0_rsvd = |e0_beat[JF_ENQ_RSVD_LSB+:JF_ENQ_RSVD_W];
-  wire [JF_UNITS_W-1:0] e0_units = {1'b0, e0_len[JF_LEN_W-1:6]} +
-      {{(JF_UNITS_W - 1) {1'b0}}, |e0_len[5:0]};
+  wire [JF_QID_W-1:0] qfield_e0 = beat_e0[JF_ENQ_QUEUE_LSB+:JF_QID_W];
+  wire [JF_LEN_W-1:0] len_e0 = beat_e0[JF_ENQ_LEN_LSB+:JF_LEN_W];
+  wire [JF_HANDLE_W-1:0] handle_e0 = beat_e0[JF_ENQ_HANDLE_LSB+:JF_HANDLE_W];
+  wire [JF_HRANK_W-1:0] hrank_e0 = beat_e0[JF_ENQ_HRANK_LSB+:JF_HRANK_W];
+  wire rsvd_e0 = |beat_e0[JF_ENQ_RSVD_LSB+:JF_ENQ_RSVD_W];
+  wire [JF_UNITS_W-1:0] units_e0 = {1'b0, len_e0[JF_LEN_W-1:6]} +
+      {{(JF_UNITS_W - 1) {1'b0}}, |len_e0[5:0]};
 
   // Queue field beyond the table, possible in the small build only
-  wire e0_real;
+  wire real_e0;
   generate
     if (AW < JF_QID_W) begin : g_qfield_high
-      assign e0_real = (e0_qfield[JF_QID_W-1:AW] == {(JF_QID_W - AW) {1'b0}});
+      assign real_e0 = (qfield_e0[JF_QID_W-1:AW] == {(JF_QID_W - AW) {1'b0}});
     end else begin : g_qfield_full
-      assign e0_real = 1'b1;
+      assign real_e0 = 1'b1;
     end
   endgenerate
 
-  wire e0_bad = e0_rsvd || !e0_real || ({1'b0, e0_qaddr} >= regs_queue_count);
+  wire bad_e0 = rsvd_e0 || !real_e0 || ({1'b0, qaddr_e0} >= regs_queue_count);
 
-  assign tbl_rd_en    = (e0_kind != SLOT_NONE);
-  assign tbl_rd_queue = e0_qaddr;
+  assign tbl_rd_en    = (kind_e0 != SLOT_NONE);
+  assign tbl_rd_queue = qaddr_e0;
 
-  assign qm_e0_valid  = (e0_kind == SLOT_BEAT);
-  assign qm_e0_queue  = e0_qaddr;
-  assign qm_e0_len    = e0_len;
-  assign qm_e0_hrank  = e0_hrank;
-  assign qm_e0_time   = e0_time;
+  assign qm_e0_valid  = (kind_e0 == SLOT_BEAT);
+  assign qm_e0_queue  = qaddr_e0;
+  assign qm_e0_len    = len_e0;
+  assign qm_e0_hrank  = hrank_e0;
+  assign qm_e0_time   = time_e0;
 
   // Writes that land while the reads are in flight
-  wire                      e0_cmt_st_hit = cmt_st_wr && (cmt_qaddr == e0_qaddr);
-  wire                      e0_cmt_cfg_hit = cmt_cfg_wr && (cmt_qaddr == e0_qaddr);
-  wire                      e0_dq_hit = dq_valid && (dq_qaddr == e0_qaddr);
-  wire                      e0_dqq_hit = dqq_valid && (dqq_qaddr == e0_qaddr);
+  wire                      cmt_st_hit_e0 = cmt_st_wr && (cmt_qaddr == qaddr_e0);
+  wire                      cmt_cfg_hit_e0 = cmt_cfg_wr && (cmt_qaddr == qaddr_e0);
+  wire                      dq_hit_e0 = dq_valid && (dq_qaddr == qaddr_e0);
+  wire                      dqq_hit_e0 = dqq_valid && (dqq_qaddr == qaddr_e0);
 
   // ==========================================================================
   // E1 : read data and forwarding
   // ==========================================================================
 
-  reg  [               1:0] e1_kind;
-  reg  [            AW-1:0] e1_qaddr;
-  reg  [      JF_QID_W-1:0] e1_qfield;
-  reg                       e1_real;
-  reg                       e1_bad;
-  reg  [    JF_UNITS_W-1:0] e1_units;
-  reg  [      JF_LEN_W-1:0] e1_len;
-  reg  [   JF_HANDLE_W-1:0] e1_handle;
-  reg                       e1_write;
-  reg  [JF_QOP_FIELD_W-1:0] e1_field;
-  reg  [              31:0] e1_wdata;
-  reg                       e1_fwd_st_hit;
-  reg  [    JF_ENQST_W-1:0] e1_fwd_st;
-  reg                       e1_fwd_cfg_hit;
-  reg  [     JF_QCFG_W-1:0] e1_fwd_cfg;
-  reg                       e1_fwd_deq_hit;
-  reg  [   JF_DEQREP_W-1:0] e1_fwd_deq;
+  reg  [               1:0] kind_e1;
+  reg  [            AW-1:0] qaddr_e1;
+  reg  [      JF_QID_W-1:0] qfield_e1;
+  reg                       real_e1;
+  reg                       bad_e1;
+  reg  [    JF_UNITS_W-1:0] units_e1;
+  reg  [      JF_LEN_W-1:0] len_e1;
+  reg  [   JF_HANDLE_W-1:0] handle_e1;
+  reg                       write_e1;
+  reg  [JF_QOP_FIELD_W-1:0] field_e1;
+  reg  [              31:0] wdata_e1;
+  reg                       fwd_st_hit_e1;
+  reg  [    JF_ENQST_W-1:0] fwd_st_e1;
+  reg                       fwd_cfg_hit_e1;
+  reg  [     JF_QCFG_W-1:0] fwd_cfg_e1;
+  reg                       fwd_deq_hit_e1;
+  reg  [   JF_DEQREP_W-1:0] fwd_deq_e1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e1_kind        <= SLOT_NONE;
-      e1_qaddr       <= {AW{1'b0}};
-      e1_qfield      <= {JF_QID_W{1'b0}};
-      e1_real        <= 1'b0;
-      e1_bad         <= 1'b0;
-      e1_units       <= {JF_UNITS_W{1'b0}};
-      e1_len         <= {JF_LEN_W{1'b0}};
-      e1_handle      <= {JF_HANDLE_W{1'b0}};
-      e1_write       <= 1'b0;
-      e1_field       <= {JF_QOP_FIELD_W{1'b0}};
-      e1_wdata       <= 32'd0;
-      e1_fwd_st_hit  <= 1'b0;
-      e1_fwd_st      <= {JF_ENQST_W{1'b0}};
-      e1_fwd_cfg_hit <= 1'b0;
-      e1_fwd_cfg     <= {JF_QCFG_W{1'b0}};
-      e1_fwd_deq_hit <= 1'b0;
-      e1_fwd_deq     <= {JF_DEQREP_W{1'b0}};
+      kind_e1        <= SLOT_NONE;
+      qaddr_e1       <= {AW{1'b0}};
+      qfield_e1      <= {JF_QID_W{1'b0}};
+      real_e1        <= 1'b0;
+      bad_e1         <= 1'b0;
+      units_e1       <= {JF_UNITS_W{1'b0}};
+      len_e1         <= {JF_LEN_W{1'b0}};
+      handle_e1      <= {JF_HANDLE_W{1'b0}};
+      write_e1       <= 1'b0;
+      field_e1       <= {JF_QOP_FIELD_W{1'b0}};
+      wdata_e1       <= 32'd0;
+      fwd_st_hit_e1  <= 1'b0;
+      fwd_st_e1      <= {JF_ENQST_W{1'b0}};
+      fwd_cfg_hit_e1 <= 1'b0;
+      fwd_cfg_e1     <= {JF_QCFG_W{1'b0}};
+      fwd_deq_hit_e1 <= 1'b0;
+      fwd_deq_e1     <= {JF_DEQREP_W{1'b0}};
     end else begin
-      e1_kind        <= e0_kind;
-      e1_qaddr       <= e0_qaddr;
-      e1_qfield      <= e0_qfield;
-      e1_real        <= e0_real;
-      e1_bad         <= (e0_kind == SLOT_BEAT) && e0_bad;
-      e1_units       <= e0_units;
-      e1_len         <= e0_len;
-      e1_handle      <= e0_handle;
-      e1_write       <= e0_write;
-      e1_field       <= e0_field;
-      e1_wdata       <= e0_wdata;
-      e1_fwd_st_hit  <= e0_cmt_st_hit;
-      e1_fwd_st      <= st_new;
-      e1_fwd_cfg_hit <= e0_cmt_cfg_hit;
-      e1_fwd_cfg     <= cfg_new;
-      e1_fwd_deq_hit <= e0_dq_hit || e0_dqq_hit;
-      e1_fwd_deq     <= e0_dq_hit ? dq_deq : dqq_deq;
+      kind_e1        <= kind_e0;
+      qaddr_e1       <= qaddr_e0;
+      qfield_e1      <= qfield_e0;
+      real_e1        <= real_e0;
+      bad_e1         <= (kind_e0 == SLOT_BEAT) && bad_e0;
+      units_e1       <= units_e0;
+      len_e1         <= len_e0;
+      handle_e1      <= handle_e0;
+      write_e1       <= write_e0;
+      field_e1       <= field_e0;
+      wdata_e1       <= wdata_e0;
+      fwd_st_hit_e1  <= cmt_st_hit_e0;
+      fwd_st_e1      <= st_new;
+      fwd_cfg_hit_e1 <= cmt_cfg_hit_e0;
+      fwd_cfg_e1     <= cfg_new;
+      fwd_deq_hit_e1 <= dq_hit_e0 || dqq_hit_e0;
+      fwd_deq_e1     <= dq_hit_e0 ? dq_deq : dqq_deq;
     end
   end
 
   // Enqueue state, newest commit first
-  wire e1_cmt_st_hit = cmt_st_wr && (cmt_qaddr == e1_qaddr);
-  wire [JF_ENQST_W-1:0] e1_st = e1_cmt_st_hit ? st_new : e1_fwd_st_hit ? e1_fwd_st : st_rd_data;
+  wire cmt_st_hit_e1 = cmt_st_wr && (cmt_qaddr == qaddr_e1);
+  wire [JF_ENQST_W-1:0] st_e1 = cmt_st_hit_e1 ? st_new : fwd_st_hit_e1 ? fwd_st_e1 : st_rd_data;
 
   // Dequeue state, newest decision first
-  wire e1_dq_hit = dq_valid && (dq_qaddr == e1_qaddr);
-  wire [JF_DEQREP_W-1:0] e1_deq = e1_dq_hit ? dq_deq : e1_fwd_deq_hit ? e1_fwd_deq : aft_rep_data;
+  wire dq_hit_e1 = dq_valid && (dq_qaddr == qaddr_e1);
+  wire [JF_DEQREP_W-1:0] deq_e1 = dq_hit_e1 ? dq_deq : fwd_deq_hit_e1 ? fwd_deq_e1 : aft_rep_data;
 
   // Configuration as committed
-  wire e1_cmt_cfg_hit = cmt_cfg_wr && (cmt_qaddr == e1_qaddr);
-  wire [JF_QCFG_W-1:0] e1_cfg_base = e1_cmt_cfg_hit ? cfg_new : e1_fwd_cfg_hit ? e1_fwd_cfg : cfg_rd_data;
+  wire cmt_cfg_hit_e1 = cmt_cfg_wr && (cmt_qaddr == qaddr_e1);
+  wire [JF_QCFG_W-1:0] cfg_base_e1 = cmt_cfg_hit_e1 ? cfg_new : fwd_cfg_hit_e1 ? fwd_cfg_e1 : cfg_rd_data;
 
   // Register writes still ahead in E2 and E3. Their field values are known
   // now, while the enable they produce is only known at their commit and
   // reaches this slot through the commit bus in E2 and E3.
-  reg e2_kind_op;
-  reg e3_kind_op;
-  reg [AW-1:0] e2_qaddr;
-  reg e2_write;
-  reg [JF_QOP_FIELD_W-1:0] e2_field;
-  reg [31:0] e2_wdata;
+  reg kind_op_e2;
+  reg kind_op_e3;
+  reg [AW-1:0] qaddr_e2;
+  reg write_e2;
+  reg [JF_QOP_FIELD_W-1:0] field_e2;
+  reg [31:0] wdata_e2;
 
-  wire e1_e2_wr = e2_kind_op && e2_write && (e2_qaddr == e1_qaddr);
-  wire e1_e3_wr = e3_kind_op && e3_write && (e3_qaddr == e1_qaddr);
+  wire wr_from_e2_e1 = kind_op_e2 && write_e2 && (qaddr_e2 == qaddr_e1);
+  wire wr_from_e3_e1 = kind_op_e3 && write_e3 && (qaddr_e3 == qaddr_e1);
 
-  reg [JF_CLASS_W-1:0] e1_class;
-  reg [JF_COST_W-1:0] e1_cost;
-  reg [JF_BUDGET_W-1:0] e1_budget;
-  reg [JF_CAP_W-1:0] e1_cap;
+  reg [JF_CLASS_W-1:0] class_e1;
+  reg [JF_COST_W-1:0] cost_e1;
+  reg [JF_BUDGET_W-1:0] budget_e1;
+  reg [JF_CAP_W-1:0] cap_e1;
 
   always @* begin
-    e1_class  = e1_cfg_base[JF_QCFG_CLASS_LSB+:JF_CLASS_W];
-    e1_cost   = e1_cfg_base[JF_QCFG_COST_LSB+:JF_COST_W];
-    e1_budget = e1_cfg_base[JF_QCFG_BUDGET_LSB+:JF_BUDGET_W];
-    e1_cap    = e1_cfg_base[JF_QCFG_CAP_LSB+:JF_CAP_W];
+    class_e1  = cfg_base_e1[JF_QCFG_CLASS_LSB+:JF_CLASS_W];
+    cost_e1   = cfg_base_e1[JF_QCFG_COST_LSB+:JF_COST_W];
+    budget_e1 = cfg_base_e1[JF_QCFG_BUDGET_LSB+:JF_BUDGET_W];
+    cap_e1    = cfg_base_e1[JF_QCFG_CAP_LSB+:JF_CAP_W];
 
     // Older write first, so the younger one wins
-    if (e1_e3_wr) begin
-      case (e3_field)
-        JF_QF_CTRL:   e1_class = e3_wdata[JF_QCTRL_CLASS_LSB+:JF_CLASS_W];
-        JF_QF_COST:   e1_cost = e3_wdata[JF_COST_W-1:0];
-        JF_QF_BUDGET: e1_budget = e3_wdata[JF_BUDGET_W-1:0];
-        JF_QF_CAP:    e1_cap = e3_wdata[JF_CAP_W-1:0];
+    if (wr_from_e3_e1) begin
+      case (field_e3)
+        JF_QF_CTRL:   class_e1 = wdata_e3[JF_QCTRL_CLASS_LSB+:JF_CLASS_W];
+        JF_QF_COST:   cost_e1 = wdata_e3[JF_COST_W-1:0];
+        JF_QF_BUDGET: budget_e1 = wdata_e3[JF_BUDGET_W-1:0];
+        JF_QF_CAP:    cap_e1 = wdata_e3[JF_CAP_W-1:0];
         default:      ;
       endcase
     end
-    if (e1_e2_wr) begin
-      case (e2_field)
-        JF_QF_CTRL:   e1_class = e2_wdata[JF_QCTRL_CLASS_LSB+:JF_CLASS_W];
-        JF_QF_COST:   e1_cost = e2_wdata[JF_COST_W-1:0];
-        JF_QF_BUDGET: e1_budget = e2_wdata[JF_BUDGET_W-1:0];
-        JF_QF_CAP:    e1_cap = e2_wdata[JF_CAP_W-1:0];
+    if (wr_from_e2_e1) begin
+      case (field_e2)
+        JF_QF_CTRL:   class_e1 = wdata_e2[JF_QCTRL_CLASS_LSB+:JF_CLASS_W];
+        JF_QF_COST:   cost_e1 = wdata_e2[JF_COST_W-1:0];
+        JF_QF_BUDGET: budget_e1 = wdata_e2[JF_BUDGET_W-1:0];
+        JF_QF_CAP:    cap_e1 = wdata_e2[JF_CAP_W-1:0];
         default:      ;
       endcase
     end
   end
 
-  wire [JF_QCFG_W-1:0] e1_cfg = {
-    e1_cap, e1_budget, e1_cost, e1_class, e1_cfg_base[JF_QCFG_REQ], e1_cfg_base[JF_QCFG_EN]
+  wire [JF_QCFG_W-1:0] cfg_e1 = {
+    cap_e1, budget_e1, cost_e1, class_e1, cfg_base_e1[JF_QCFG_REQ], cfg_base_e1[JF_QCFG_EN]
   };
 
   // ==========================================================================
   // E2 : final configuration to the rank engine
   // ==========================================================================
 
-  reg [1:0] e2_kind;
-  reg [JF_QID_W-1:0] e2_qfield;
-  reg e2_real;
-  reg e2_bad;
-  reg [JF_UNITS_W-1:0] e2_units;
-  reg [JF_LEN_W-1:0] e2_len;
-  reg [JF_HANDLE_W-1:0] e2_handle;
-  reg [JF_QCFG_W-1:0] e2_cfg;
-  reg [JF_ENQST_W-1:0] e2_st;
-  reg [JF_DEQREP_W-1:0] e2_deq;
+  reg [1:0] kind_e2;
+  reg [JF_QID_W-1:0] qfield_e2;
+  reg real_e2;
+  reg bad_e2;
+  reg [JF_UNITS_W-1:0] units_e2;
+  reg [JF_LEN_W-1:0] len_e2;
+  reg [JF_HANDLE_W-1:0] handle_e2;
+  reg [JF_QCFG_W-1:0] cfg_e2;
+  reg [JF_ENQST_W-1:0] st_e2;
+  reg [JF_DEQREP_W-1:0] deq_e2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e2_kind    <= SLOT_NONE;
-      e2_kind_op <= 1'b0;
-      e2_qaddr   <= {AW{1'b0}};
-      e2_qfield  <= {JF_QID_W{1'b0}};
-      e2_real    <= 1'b0;
-      e2_bad     <= 1'b0;
-      e2_units   <= {JF_UNITS_W{1'b0}};
-      e2_len     <= {JF_LEN_W{1'b0}};
-      e2_handle  <= {JF_HANDLE_W{1'b0}};
-      e2_write   <= 1'b0;
-      e2_field   <= {JF_QOP_FIELD_W{1'b0}};
-      e2_wdata   <= 32'd0;
-      e2_cfg     <= {JF_QCFG_W{1'b0}};
-      e2_st      <= {JF_ENQST_W{1'b0}};
-      e2_deq     <= {JF_DEQREP_W{1'b0}};
+      kind_e2    <= SLOT_NONE;
+      kind_op_e2 <= 1'b0;
+      qaddr_e2   <= {AW{1'b0}};
+      qfield_e2  <= {JF_QID_W{1'b0}};
+      real_e2    <= 1'b0;
+      bad_e2     <= 1'b0;
+      units_e2   <= {JF_UNITS_W{1'b0}};
+      len_e2     <= {JF_LEN_W{1'b0}};
+      handle_e2  <= {JF_HANDLE_W{1'b0}};
+      write_e2   <= 1'b0;
+      field_e2   <= {JF_QOP_FIELD_W{1'b0}};
+      wdata_e2   <= 32'd0;
+      cfg_e2     <= {JF_QCFG_W{1'b0}};
+      st_e2      <= {JF_ENQST_W{1'b0}};
+      deq_e2     <= {JF_DEQREP_W{1'b0}};
     end else begin
-      e2_kind    <= e1_kind;
-      e2_kind_op <= (e1_kind == SLOT_QOP);
-      e2_qaddr   <= e1_qaddr;
-      e2_qfield  <= e1_qfield;
-      e2_real    <= e1_real;
-      e2_bad     <= e1_bad;
-      e2_units   <= e1_units;
-      e2_len     <= e1_len;
-      e2_handle  <= e1_handle;
-      e2_write   <= e1_write;
-      e2_field   <= e1_field;
-      e2_wdata   <= e1_wdata;
-      e2_cfg     <= e1_cfg;
-      e2_st      <= e1_st;
-      e2_deq     <= e1_deq;
+      kind_e2    <= kind_e1;
+      kind_op_e2 <= (kind_e1 == SLOT_QOP);
+      qaddr_e2   <= qaddr_e1;
+      qfield_e2  <= qfield_e1;
+      real_e2    <= real_e1;
+      bad_e2     <= bad_e1;
+      units_e2   <= units_e1;
+      len_e2     <= len_e1;
+      handle_e2  <= handle_e1;
+      write_e2   <= write_e1;
+      field_e2   <= field_e1;
+      wdata_e2   <= wdata_e1;
+      cfg_e2     <= cfg_e1;
+      st_e2      <= st_e1;
+      deq_e2     <= deq_e1;
     end
   end
 
-  assign qm_e2_class  = e2_cfg[JF_QCFG_CLASS_LSB+:JF_CLASS_W];
-  assign qm_e2_cost   = e2_cfg[JF_QCFG_COST_LSB+:JF_COST_W];
-  assign qm_e2_budget = e2_cfg[JF_QCFG_BUDGET_LSB+:JF_BUDGET_W];
+  assign qm_e2_class  = cfg_e2[JF_QCFG_CLASS_LSB+:JF_CLASS_W];
+  assign qm_e2_cost   = cfg_e2[JF_QCFG_COST_LSB+:JF_COST_W];
+  assign qm_e2_budget = cfg_e2[JF_QCFG_BUDGET_LSB+:JF_BUDGET_W];
 
   // Only the enable bits can still change
-  wire e2_cmt_st_hit = cmt_st_wr && (cmt_qaddr == e2_qaddr);
-  wire e2_cmt_cfg_hit = cmt_cfg_wr && (cmt_qaddr == e2_qaddr);
-  wire e2_dq_hit = dq_valid && (dq_qaddr == e2_qaddr);
-  wire [JF_ENQST_W-1:0] e2_st_next = e2_cmt_st_hit ? st_new : e2_st;
-  wire [JF_QCFG_W-1:0] e2_cfg_next = {
-    e2_cfg[JF_QCFG_W-1:JF_QCFG_CLASS_LSB],
-    e2_cmt_cfg_hit ? cfg_new[JF_QCFG_REQ:JF_QCFG_EN] : e2_cfg[JF_QCFG_REQ:JF_QCFG_EN]
+  wire cmt_st_hit_e2 = cmt_st_wr && (cmt_qaddr == qaddr_e2);
+  wire cmt_cfg_hit_e2 = cmt_cfg_wr && (cmt_qaddr == qaddr_e2);
+  wire dq_hit_e2 = dq_valid && (dq_qaddr == qaddr_e2);
+  wire [JF_ENQST_W-1:0] st_next_e2 = cmt_st_hit_e2 ? st_new : st_e2;
+  wire [JF_QCFG_W-1:0] cfg_next_e2 = {
+    cfg_e2[JF_QCFG_W-1:JF_QCFG_CLASS_LSB],
+    cmt_cfg_hit_e2 ? cfg_new[JF_QCFG_REQ:JF_QCFG_EN] : cfg_e2[JF_QCFG_REQ:JF_QCFG_EN]
   };
-  wire [JF_DEQREP_W-1:0] e2_deq_next = e2_dq_hit ? dq_deq : e2_deq;
+  wire [JF_DEQREP_W-1:0] deq_next_e2 = dq_hit_e2 ? dq_deq : deq_e2;
 
   // ==========================================================================
   // E3 : occupancy
   // ==========================================================================
 
-  reg [JF_QCFG_W-1:0] e3_cfg;
-  reg [JF_ENQST_W-1:0] e3_st;
-  reg [JF_DEQREP_W-1:0] e3_deq;
+  reg [JF_QCFG_W-1:0] cfg_e3;
+  reg [JF_ENQST_W-1:0] st_e3;
+  reg [JF_DEQREP_W-1:0] deq_e3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e3_kind    <= SLOT_NONE;
-      e3_kind_op <= 1'b0;
-      e3_qaddr   <= {AW{1'b0}};
-      e3_qfield  <= {JF_QID_W{1'b0}};
-      e3_real    <= 1'b0;
-      e3_bad     <= 1'b0;
-      e3_units   <= {JF_UNITS_W{1'b0}};
-      e3_len     <= {JF_LEN_W{1'b0}};
-      e3_handle  <= {JF_HANDLE_W{1'b0}};
-      e3_write   <= 1'b0;
-      e3_field   <= {JF_QOP_FIELD_W{1'b0}};
-      e3_wdata   <= 32'd0;
-      e3_cfg     <= {JF_QCFG_W{1'b0}};
-      e3_st      <= {JF_ENQST_W{1'b0}};
-      e3_deq     <= {JF_DEQREP_W{1'b0}};
+      kind_e3    <= SLOT_NONE;
+      kind_op_e3 <= 1'b0;
+      qaddr_e3   <= {AW{1'b0}};
+      qfield_e3  <= {JF_QID_W{1'b0}};
+      real_e3    <= 1'b0;
+      bad_e3     <= 1'b0;
+      units_e3   <= {JF_UNITS_W{1'b0}};
+      len_e3     <= {JF_LEN_W{1'b0}};
+      handle_e3  <= {JF_HANDLE_W{1'b0}};
+      write_e3   <= 1'b0;
+      field_e3   <= {JF_QOP_FIELD_W{1'b0}};
+      wdata_e3   <= 32'd0;
+      cfg_e3     <= {JF_QCFG_W{1'b0}};
+      st_e3      <= {JF_ENQST_W{1'b0}};
+      deq_e3     <= {JF_DEQREP_W{1'b0}};
     end else begin
-      e3_kind    <= e2_kind;
-      e3_kind_op <= e2_kind_op;
-      e3_qaddr   <= e2_qaddr;
-      e3_qfield  <= e2_qfield;
-      e3_real    <= e2_real;
-      e3_bad     <= e2_bad;
-      e3_units   <= e2_units;
-      e3_len     <= e2_len;
-      e3_handle  <= e2_handle;
-      e3_write   <= e2_write;
-      e3_field   <= e2_field;
-      e3_wdata   <= e2_wdata;
-      e3_cfg     <= e2_cfg_next;
-      e3_st      <= e2_st_next;
-      e3_deq     <= e2_deq_next;
+      kind_e3    <= kind_e2;
+      kind_op_e3 <= kind_op_e2;
+      qaddr_e3   <= qaddr_e2;
+      qfield_e3  <= qfield_e2;
+      real_e3    <= real_e2;
+      bad_e3     <= bad_e2;
+      units_e3   <= units_e2;
+      len_e3     <= len_e2;
+      handle_e3  <= handle_e2;
+      write_e3   <= write_e2;
+      field_e3   <= field_e2;
+      wdata_e3   <= wdata_e2;
+      cfg_e3     <= cfg_next_e2;
+      st_e3      <= st_next_e2;
+      deq_e3     <= deq_next_e2;
     end
   end
 
-  wire e3_cmt_st_hit = cmt_st_wr && (cmt_qaddr == e3_qaddr);
-  wire e3_cmt_cfg_hit = cmt_cfg_wr && (cmt_qaddr == e3_qaddr);
-  wire e3_dq_hit = dq_valid && (dq_qaddr == e3_qaddr);
-  assign e3_st_next = e3_cmt_st_hit ? st_new : e3_st;
-  assign e3_cfg_next = {
-    e3_cfg[JF_QCFG_W-1:JF_QCFG_CLASS_LSB],
-    e3_cmt_cfg_hit ? cfg_new[JF_QCFG_REQ:JF_QCFG_EN] : e3_cfg[JF_QCFG_REQ:JF_QCFG_EN]
+  wire cmt_st_hit_e3 = cmt_st_wr && (cmt_qaddr == qaddr_e3);
+  wire cmt_cfg_hit_e3 = cmt_cfg_wr && (cmt_qaddr == qaddr_e3);
+  wire dq_hit_e3 = dq_valid && (dq_qaddr == qaddr_e3);
+  assign st_next_e3 = cmt_st_hit_e3 ? st_new : st_e3;
+  assign cfg_next_e3 = {
+    cfg_e3[JF_QCFG_W-1:JF_QCFG_CLASS_LSB],
+    cmt_cfg_hit_e3 ? cfg_new[JF_QCFG_REQ:JF_QCFG_EN] : cfg_e3[JF_QCFG_REQ:JF_QCFG_EN]
   };
-  assign e3_deq_next = e3_dq_hit ? dq_deq : e3_deq;
+  assign deq_next_e3 = dq_hit_e3 ? dq_deq : deq_e3;
 
   // Pops decided in the cycle before the commit are taken out in E4
-  assign e3_occ_next =
-      e3_st_next[JF_ENQST_COUNT_LSB+:JF_COUNT_W] - e3_deq_next[JF_DEQREP_COUNT_LSB+:JF_COUNT_W];
+  assign occ_next_e3 =
+      st_next_e3[JF_ENQST_COUNT_LSB+:JF_COUNT_W] - deq_next_e3[JF_DEQREP_COUNT_LSB+:JF_COUNT_W];
 
   // ==========================================================================
   // Initialization sweep and table writes
@@ -545,7 +545,7 @@ module jf_qm_pipe (
   assign st_wr_data = init_busy ? {JF_ENQST_W{1'b0}} : st_new;
   assign rep_wr_data = init_busy ? {JF_ENQREP_W{1'b0}} : rep_new;
 
-  assign busy = (e0_kind != SLOT_NONE) || (e1_kind != SLOT_NONE) || (e2_kind != SLOT_NONE) ||
-      (e3_kind != SLOT_NONE);
+  assign busy = (kind_e0 != SLOT_NONE) || (kind_e1 != SLOT_NONE) || (kind_e2 != SLOT_NONE) ||
+      (kind_e3 != SLOT_NONE);
 
 endmodule

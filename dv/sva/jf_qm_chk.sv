@@ -343,7 +343,7 @@ bind jf_qm jf_qm_chk u_qm_chk (
     .qm_dbg_queued(qm_dbg_queued),
     .rsp_owed(rsp_owed),
     .rsp_level(u_rsp_fifo.level),
-    .slot_kinds({u_commit.e4_kind, u_pipe.e3_kind, u_pipe.e2_kind, u_pipe.e1_kind, u_pipe.e0_kind}),
+    .slot_kinds({u_commit.kind_e4, u_pipe.kind_e3, u_pipe.kind_e2, u_pipe.kind_e1, u_pipe.kind_e0}),
     .alloc_take(alloc_take),
     .alloc_avail(alloc_avail),
     .alloc_index(alloc_index),
@@ -356,6 +356,6 @@ bind jf_qm jf_qm_chk u_qm_chk (
     .hold_level(u_free.u_hold.level),
     .never_used(u_free.never_used),
     .stale_total(u_commit.stale_total),
-    .stale_make(u_commit.e4_flush),
+    .stale_make(u_commit.flush_e4),
     .stale_pop(u_commit.dq_stale_pop)
 );
