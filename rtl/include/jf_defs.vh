@@ -4,6 +4,9 @@
 //
 // Included inside every module body after jf_params.vh.
 
+// Values are aligned in columns by hand, which the formatter would undo
+// verilog_format: off
+
 // ----------------------------------------------------------------------------
 // Scalar widths
 // ----------------------------------------------------------------------------

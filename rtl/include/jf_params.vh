@@ -5,6 +5,9 @@
 // Included inside every module body. The small build (+define+JF_CFG_SMALL)
 // is the formal configuration: 2-way tree, 3 levels, 8 queues, 32 entries.
 
+// Values are aligned in columns by hand, which the formatter would undo
+// verilog_format: off
+
 `ifdef JF_CFG_SMALL
 localparam integer JF_QUEUES         = 8;
 localparam integer JF_QUEUE_AW       = 3;
