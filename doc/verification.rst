@@ -600,7 +600,7 @@ assignments included. Toggle coverage is not measured. ``jf_pifo_top.v`` and
 9.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` at commit da6e184, on
+The figures below were measured with ``make coverage`` at commit 95ee9f8, on
 which all 51 runs passed, and count the exclusions of section 9.4 out.
 
 ======== ============== ================
@@ -612,12 +612,12 @@ aft      87 of 87       60 of 60
 tree     315 of 315     152 of 152
 deq      49 of 49       20 of 20
 reclaim  89 of 89       32 of 32
-regs     367 of 367     164 of 164
+regs     368 of 368     164 of 164
 lib      32 of 32       24 of 24
-total    1,477 (100%)   709 (100%)
+total    1,478 (100%)   709 (100%)
 ======== ============== ================
 
-With only the macro models left out, the totals are 93.0 percent of 1,588
+With only the macro models left out, the totals are 93.0 percent of 1,589
 lines and 94.3 percent of 752 branches. Every cover point of section 5 was
 reached.
 
@@ -694,4 +694,5 @@ The last run killed 29 of the 30 live rows. Row M05 (the turn bit between
 register operations and rechecks in ``jf_qm``) survives and is waived,
 because a requester that has just been granted does not request in the next
 cycle, so the two sources alternate without the bit and the ports leave their
-order free. The run took about 6 minutes on 4 parallel jobs.
+order free. The run at commit 95ee9f8 took about 22 minutes on 2 parallel
+jobs (``MUTANT_JOBS=2``).
