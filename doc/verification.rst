@@ -879,7 +879,7 @@ assignments included. Toggle coverage is not measured. ``jf_pifo_top.v`` and
 9.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` at commit da6e184, on
+The figures below were measured with ``make coverage`` at commit 95ee9f8, on
 which all 51 runs passed, and count the exclusions of section 9.4 out.
 
 ======== ============== ================
@@ -891,18 +891,18 @@ aft      87 of 87       60 of 60
 tree     315 of 315     152 of 152
 deq      49 of 49       20 of 20
 reclaim  89 of 89       32 of 32
-regs     367 of 367     164 of 164
+regs     368 of 368     164 of 164
 lib      32 of 32       24 of 24
-total    1,477 (100%)   709 (100%)
+total    1,478 (100%)   709 (100%)
 ======== ============== ================
 
-With only the macro models left out, the totals are 93.0 percent of 1,588
+With only the macro models left out, the totals are 93.0 percent of 1,589
 lines and 94.3 percent of 752 branches. Every cover point of section 5 was
 reached.
 
 A few points are reached by unit tests only. The register testbench holds a
 per-queue read while a per-queue write takes the port, and the other way
-round (``jf_regs``), which no top-level test does. The rank testbench reaches
+round (``jf_regs_axil``), which no top-level test does. The rank testbench reaches
 the carry of an SP round that wraps below its class base
 (``jf_rank_window``). The tree testbench offers an operation while the tree
 is not ready, which the tracker never does (``jf_tree``). The tiled RAM
@@ -913,8 +913,10 @@ behavioral RAMs.
 --------------
 
 ``dv/coverage/exclusions.txt`` lists the code left out of the figures with a
-reason for each entry, and an entry that matches no point fails the report.
-The entries are summarized below.
+reason for each entry. An entry names a whole file, a function, or one line by
+its text, and a line is found as a mutant row finds it (section 10). An entry
+whose text is found on no line or on more than one line fails the report, and
+so does an entry that matches no point. The entries are summarized below.
 
 ===================== ==========================================================
 Exclusion             Code and reason
@@ -952,14 +954,24 @@ point, so a hit on one of them shows there.
 test that the table names against it. These are deliberate test bugs, never
 switches in the product. The lines were drawn once with ``shuf`` by
 ``dv/mutants/draw.py``, 15 in control logic and 15 in datapath logic across
-the units, and each fault was picked from a fixed list of operators. A row
-whose line has changed is marked as gone and a new row is drawn for the same
-unit and class. A row is killed when its test fails, including by the
-testbench's cycle watchdog. A build error or a wall-clock time-out is not a
-kill and fails the target, and so does a survivor that is not waived.
+the units, and each fault was picked from a fixed list of operators.
+
+A row finds its line by text, not by number. The line's text, stripped of
+surrounding white space, must equal the row's old text. Where the same text
+stands on several lines, the row also gives the nearest non-blank lines above
+its own, as many as are needed to tell them apart, and these must match too.
+Exactly one line of the named file must match, or the row fails the target
+before any test runs (``run.py --check`` makes only this search). When code
+is moved or renamed, the row's file and text follow it and its fault stays the
+same. A row leaves the run only when its line is gone or its mutant does not
+build, and a new row is then drawn for the same unit and class. A row is
+killed when its test fails, including by the testbench's cycle watchdog. A
+build error or a wall-clock time-out is not a kill and fails the target, and
+so does a survivor that is not waived.
 
 The last run killed 29 of the 30 live rows. Row M05 (the turn bit between
 register operations and rechecks in ``jf_qm``) survives and is waived,
 because a requester that has just been granted does not request in the next
 cycle, so the two sources alternate without the bit and the ports leave their
-order free. The run took about 6 minutes on 4 parallel jobs.
+order free. The run at commit 95ee9f8 took about 22 minutes on 2 parallel
+jobs (``MUTANT_JOBS=2``).

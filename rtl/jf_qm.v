@@ -13,7 +13,6 @@ module jf_qm (
     m_rsp_tdata,
     time_ns,
     regs_init_done,
-    regs_policy,
     regs_queue_count,
     regs_drain,
     regs_qop_valid,
@@ -113,7 +112,6 @@ module jf_qm (
 
   // Global configuration
   input  wire                      regs_init_done;
-  input  wire [JF_POLICY_W-1:0]    regs_policy;
   input  wire [JF_QCOUNT_W-1:0]    regs_queue_count;
   input  wire                      regs_drain;
 
@@ -215,8 +213,6 @@ module jf_qm (
 
   // verilog_format: off
   localparam integer AW     = JF_QUEUE_AW;
-  localparam integer CFG_W  = 2 + JF_CLASS_W + JF_COST_W + JF_BUDGET_W + JF_CAP_W;
-  localparam integer ST_W   = JF_INDEX_W + JF_COUNT_W + JF_BACKLOG_W + JF_GEN_W + JF_STALE_W + 1;
   localparam integer RSP_W  = JF_STATUS_W + JF_QID_W + JF_HANDLE_W;
   localparam integer RSP_CW = JF_RSP_FIFO_AW + 1;
 
@@ -313,14 +309,14 @@ module jf_qm (
 
   wire                      tbl_rd_en;
   wire [            AW-1:0] tbl_rd_queue;
-  wire [         CFG_W-1:0] cfg_rd_data;
-  wire [          ST_W-1:0] st_rd_data;
+  wire [     JF_QCFG_W-1:0] cfg_rd_data;
+  wire [    JF_ENQST_W-1:0] st_rd_data;
   wire                      cfg_wr_en;
   wire                      st_wr_en;
   wire                      rep_wr_en;
   wire [            AW-1:0] tbl_wr_queue;
-  wire [         CFG_W-1:0] cfg_wr_data;
-  wire [          ST_W-1:0] st_wr_data;
+  wire [     JF_QCFG_W-1:0] cfg_wr_data;
+  wire [    JF_ENQST_W-1:0] st_wr_data;
   wire [   JF_ENQREP_W-1:0] rep_wr_data;
   wire                      pay_wr_en;
   wire [    JF_INDEX_W-1:0] pay_wr_index;
@@ -343,29 +339,29 @@ module jf_qm (
   wire                      dq_stale;
   wire                      dq_last;
   wire [   JF_DEQREP_W-1:0] dq_deq;
-  wire [               1:0] e3_kind;
-  wire [            AW-1:0] e3_qaddr;
-  wire [      JF_QID_W-1:0] e3_qfield;
-  wire                      e3_real;
-  wire                      e3_bad;
-  wire [    JF_UNITS_W-1:0] e3_units;
-  wire [      JF_LEN_W-1:0] e3_len;
-  wire [   JF_HANDLE_W-1:0] e3_handle;
-  wire                      e3_write;
-  wire [JF_QOP_FIELD_W-1:0] e3_field;
-  wire [              31:0] e3_wdata;
-  wire [         CFG_W-1:0] e3_cfg_next;
-  wire [          ST_W-1:0] e3_st_next;
-  wire [   JF_DEQREP_W-1:0] e3_deq_next;
-  wire [    JF_COUNT_W-1:0] e3_occ_next;
+  wire [               1:0] kind_e3;
+  wire [            AW-1:0] qaddr_e3;
+  wire [      JF_QID_W-1:0] qfield_e3;
+  wire                      real_e3;
+  wire                      bad_e3;
+  wire [    JF_UNITS_W-1:0] units_e3;
+  wire [      JF_LEN_W-1:0] len_e3;
+  wire [   JF_HANDLE_W-1:0] handle_e3;
+  wire                      write_e3;
+  wire [JF_QOP_FIELD_W-1:0] field_e3;
+  wire [              31:0] wdata_e3;
+  wire [     JF_QCFG_W-1:0] cfg_next_e3;
+  wire [    JF_ENQST_W-1:0] st_next_e3;
+  wire [   JF_DEQREP_W-1:0] deq_next_e3;
+  wire [    JF_COUNT_W-1:0] occ_next_e3;
 
   // Commit bus inside the pipeline
   wire                      cmt_st_wr;
   wire                      cmt_cfg_wr;
   wire                      cmt_rep_wr;
   wire [            AW-1:0] cmt_qaddr;
-  wire [          ST_W-1:0] st_new;
-  wire [         CFG_W-1:0] cfg_new;
+  wire [    JF_ENQST_W-1:0] st_new;
+  wire [     JF_QCFG_W-1:0] cfg_new;
   wire [   JF_ENQREP_W-1:0] rep_new;
 
   jf_qm_pipe u_pipe (
@@ -409,21 +405,21 @@ module jf_qm (
       .dq_stale        (dq_stale),
       .dq_last         (dq_last),
       .dq_deq          (dq_deq),
-      .e3_kind         (e3_kind),
-      .e3_qaddr        (e3_qaddr),
-      .e3_qfield       (e3_qfield),
-      .e3_real         (e3_real),
-      .e3_bad          (e3_bad),
-      .e3_units        (e3_units),
-      .e3_len          (e3_len),
-      .e3_handle       (e3_handle),
-      .e3_write        (e3_write),
-      .e3_field        (e3_field),
-      .e3_wdata        (e3_wdata),
-      .e3_cfg_next     (e3_cfg_next),
-      .e3_st_next      (e3_st_next),
-      .e3_deq_next     (e3_deq_next),
-      .e3_occ_next     (e3_occ_next),
+      .kind_e3         (kind_e3),
+      .qaddr_e3        (qaddr_e3),
+      .qfield_e3       (qfield_e3),
+      .real_e3         (real_e3),
+      .bad_e3          (bad_e3),
+      .units_e3        (units_e3),
+      .len_e3          (len_e3),
+      .handle_e3       (handle_e3),
+      .write_e3        (write_e3),
+      .field_e3        (field_e3),
+      .wdata_e3        (wdata_e3),
+      .cfg_next_e3     (cfg_next_e3),
+      .st_next_e3      (st_next_e3),
+      .deq_next_e3     (deq_next_e3),
+      .occ_next_e3     (occ_next_e3),
       .cmt_st_wr       (cmt_st_wr),
       .cmt_cfg_wr      (cmt_cfg_wr),
       .cmt_rep_wr      (cmt_rep_wr),
@@ -439,21 +435,21 @@ module jf_qm (
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_drain          (regs_drain),
-      .e3_kind             (e3_kind),
-      .e3_qaddr            (e3_qaddr),
-      .e3_qfield           (e3_qfield),
-      .e3_real             (e3_real),
-      .e3_bad              (e3_bad),
-      .e3_units            (e3_units),
-      .e3_len              (e3_len),
-      .e3_handle           (e3_handle),
-      .e3_write            (e3_write),
-      .e3_field            (e3_field),
-      .e3_wdata            (e3_wdata),
-      .e3_cfg_next         (e3_cfg_next),
-      .e3_st_next          (e3_st_next),
-      .e3_deq_next         (e3_deq_next),
-      .e3_occ_next         (e3_occ_next),
+      .kind_e3             (kind_e3),
+      .qaddr_e3            (qaddr_e3),
+      .qfield_e3           (qfield_e3),
+      .real_e3             (real_e3),
+      .bad_e3              (bad_e3),
+      .units_e3            (units_e3),
+      .len_e3              (len_e3),
+      .handle_e3           (handle_e3),
+      .write_e3            (write_e3),
+      .field_e3            (field_e3),
+      .wdata_e3            (wdata_e3),
+      .cfg_next_e3         (cfg_next_e3),
+      .st_next_e3          (st_next_e3),
+      .deq_next_e3         (deq_next_e3),
+      .occ_next_e3         (occ_next_e3),
       .dq_valid            (dq_valid),
       .dq_qaddr            (dq_qaddr),
       .dq_stale            (dq_stale),
@@ -573,7 +569,6 @@ module jf_qm (
   wire             rsp_empty;
   wire [RSP_W-1:0] rsp_rd_data;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   jf_fifo #(
       .DEPTH(JF_RSP_FIFO_DEPTH),
       .AW   (JF_RSP_FIFO_AW),
@@ -589,7 +584,6 @@ module jf_qm (
       .full   (),
       .count  ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign m_rsp_tvalid = !rsp_empty;
   assign m_rsp_tdata  = {{(JF_RSP_DATA_W - RSP_W) {1'b0}}, rsp_rd_data};
@@ -616,10 +610,5 @@ module jf_qm (
 
   assign qm_dbg_queued = queued;
   assign qm_idle       = !pipe_busy && rsp_empty && (queued == {JF_DCOUNT_W{1'b0}});
-
-  // The policy is the rank engine's concern
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_policy = |regs_policy;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
