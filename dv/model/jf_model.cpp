@@ -834,6 +834,10 @@ void Model::process_tree_op() {
       if (key != key_out || op_clamp_ != clamp)
         fail("tree insert of queue %u: key %04x clamp %d, expected key %04x clamp %d (wide %08x)",
              q, key, op_clamp_, key_out, clamp, wide);
+      if (record_inserts)
+        insert_log.push_back(InsertRecord{cycle_, kind, expect_queue, wide, wide_out, key_out,
+                                          clamp, size_at_start_ == 0, stale, took_last,
+                                          window_.base, window_.high});
       if (clamp != CLAMP_NONE) {
         counters.clamps++;
         note(sp ? (clamp == CLAMP_LOW ? "sp_clamp_low" : "sp_clamp_high")

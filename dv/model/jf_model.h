@@ -482,6 +482,24 @@ public:
   std::vector<PopRecord> pop_log;
   std::vector<SentRecord> sent_log;
 
+  // Log of tree inserts with the window that clamped them
+  struct InsertRecord {
+    uint64_t cycle;
+    int      kind;
+    uint32_t queue;
+    uint32_t wide;
+    uint32_t clamped;
+    uint32_t key;
+    int      clamp;
+    bool     empty;
+    bool     stale_pop;
+    bool     last_pop;
+    uint32_t base;
+    uint32_t high;
+  };
+  bool record_inserts = false;
+  std::vector<InsertRecord> insert_log;
+
 private:
   struct PendingBeat {
     uint64_t data;
