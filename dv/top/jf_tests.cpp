@@ -701,6 +701,422 @@ JF_TEST(sp_class_change) {
 }
 
 // ============================================================================
+// Key window moved in the previous cycle
+// ============================================================================
+
+constexpr uint32_t HALF_RING = 0x80000000u;
+
+// Clamp rule of the global key window, for a window the test built
+static int window_clamp(uint32_t base, uint32_t high, uint32_t wide) {
+  uint32_t low_edge  = high - uint32_t(WINDOW_SPAN);
+  uint32_t high_edge = base + uint32_t(WINDOW_SPAN);
+  if (sdiff32(wide, low_edge) < 0) return CLAMP_LOW;
+  if (sdiff32(wide, high_edge) > 0) return CLAMP_HIGH;
+  return CLAMP_NONE;
+}
+
+struct RankedBeat {
+  uint32_t queue;
+  uint32_t rank;
+};
+
+// Sends beats back to back under EDF with zero budgets, each accepted with
+// time_ns[37:6] equal to its rank. time_ns only moves forward, jumping up to
+// 2^38 ns between beats, so a rank below the last one wraps bits 37:6.
+static void send_edf_ranks(Harness &h, const std::vector<RankedBeat> &beats) {
+  h.run_until([&] { return h.enq_waiting() == 0; }, 400, "earlier beats");
+  for (const RankedBeat &beat : beats) h.send(beat.queue, 64);
+  size_t next  = 0;
+  size_t timed = beats.size();
+  for (int i = 0; i < 400 && next < beats.size(); i++) {
+    if (timed != next) {
+      uint64_t now    = h.time_ns();
+      uint64_t tick   = (now >> 6) + 1;
+      uint64_t target = (tick + ((uint64_t(beats[next].rank) - tick) & 0xFFFFFFFFu)) << 6;
+      h.time_base += target - now;
+      timed = next;
+    }
+    h.tick();
+    if (h.enq_fired_now) next++;
+  }
+  if (next < beats.size()) h.fail("ranked beats were not accepted");
+}
+
+// Last insert of a queue logged at or after position from
+static const Model::InsertRecord *insert_of(Harness &h, uint32_t queue, size_t from) {
+  const auto &log = h.model().insert_log;
+  for (size_t i = log.size(); i > from; i--)
+    if (log[i - 1].queue == queue) return &log[i - 1];
+  return nullptr;
+}
+
+// Clamp outcome in the window the test built, against the model's record
+static void expect_insert(Harness &h, const Model::InsertRecord &record, uint32_t base,
+                          uint32_t high, uint32_t wide) {
+  if (record.wide != wide)
+    h.fail("queue %u entered with wide rank %08x, the stimulus meant %08x", record.queue,
+           record.wide, wide);
+  if (record.base != base || record.high != high)
+    h.fail("window before the insert of queue %u is %08x..%08x, the test built %08x..%08x",
+           record.queue, record.base, record.high, base, high);
+  if (record.clamp != window_clamp(base, high, wide))
+    h.fail("model clamps %08x in window %08x..%08x as %d, the specification gives %d", wide, base,
+           high, record.clamp, window_clamp(base, high, wide));
+}
+
+// The tree holds the anchor alone. The mover enters and moves the window, and
+// the entering key enters in the next cycle, both as PUSHes of head arrivals.
+// Returns false when the two pushes did not fall in consecutive cycles.
+static bool far_key_case(Harness &h, uint32_t anchor, uint32_t mover, uint32_t entering) {
+  size_t from = h.model().insert_log.size();
+  send_edf_ranks(h, {{1, anchor}});
+  h.run(12);
+  send_edf_ranks(h, {{2, mover}, {3, entering}});
+  h.run(16);
+  h.read(REG_CNT_CLAMPS);
+  const Model::InsertRecord *moved = insert_of(h, 2, from);
+  const Model::InsertRecord *enter = insert_of(h, 3, from);
+  bool consecutive = moved && enter && moved->kind == OP_PUSH && enter->kind == OP_PUSH &&
+                     enter->cycle == moved->cycle + 1;
+  if (moved && enter) {
+    uint32_t base = sdiff32(mover, anchor) < 0 ? mover : anchor;
+    uint32_t high = sdiff32(mover, anchor) > 0 ? mover : anchor;
+    expect_insert(h, *enter, base, high, entering);
+  } else {
+    h.fail("inserts of the window case %08x %08x %08x not seen", anchor, mover, entering);
+  }
+  h.mac_return(3);
+  h.settle(4000);
+  return consecutive;
+}
+
+// WFQ version of the far key. Queue 3 holds five finish tags. The second to
+// fourth enter clamped HIGH, one window span above the one before, so the
+// fourth sits at X. The mover (queue 2) then raises high to X + raise, and in
+// the next cycle the pop of X is the REPLACE that inserts the fifth tag at
+// X + 2^31 + offset. The costs make every product exact with WFQ_SHIFT at 0.
+struct FinishChain {
+  uint32_t length4;
+  uint32_t length5;
+};
+
+static FinishChain finish_chain(int32_t offset) {
+  const uint32_t tags = 2u * 16383u * 65535u;
+  int64_t need  = int64_t(HALF_RING - tags) + 3 * int64_t(WINDOW_SPAN) + offset;
+  int64_t fifth = 32 * ((need - 16383 + 31) / 32);
+  FinishChain chain;
+  chain.length5 = uint32_t(fifth / 32);
+  chain.length4 = uint32_t(need - fifth);
+  return chain;
+}
+
+static bool wfq_far_case(Harness &h, uint32_t raise, int32_t offset, uint64_t delay) {
+  const uint32_t chain_queue = 3;
+  const uint32_t mover_queue = 2;
+  FinishChain chain = finish_chain(offset);
+  size_t from = h.model().insert_log.size();
+
+  h.qwrite(chain_queue, REG_QCOST, 1);
+  h.send(chain_queue, 64);
+  flush_sends(h);
+  h.qwrite(chain_queue, REG_QCOST, 65535);
+  h.send(chain_queue, 16383);
+  h.send(chain_queue, 16383);
+  flush_sends(h);
+  h.qwrite(chain_queue, REG_QCOST, 1);
+  h.send(chain_queue, chain.length4);
+  flush_sends(h);
+  h.qwrite(chain_queue, REG_QCOST, 32);
+  h.send(chain_queue, chain.length5);
+  flush_sends(h);
+  h.run(12);
+
+  // Pops of the first three tags
+  const uint32_t steps[] = {1, 1, 256};
+  for (uint32_t units : steps) {
+    h.mac_return(units);
+    wait_pop_of(h, chain_queue, 400);
+    h.run(10);
+  }
+  const Model::InsertRecord *fourth = insert_of(h, chain_queue, from);
+  uint32_t summit = fourth ? fourth->clamped : 0;
+
+  h.send(mover_queue, raise);
+  h.run_until([&] { return h.enq_fired_now; }, 400, "mover beat");
+  h.run(delay);
+  h.mac_return(256);
+  h.run(40);
+  h.read(REG_CNT_CLAMPS);
+
+  const Model::InsertRecord *moved = insert_of(h, mover_queue, from);
+  const Model::InsertRecord *enter = insert_of(h, chain_queue, from);
+  bool hit = moved && enter && fourth && enter != fourth && moved->kind == OP_PUSH &&
+             enter->kind == OP_REPLACE && !enter->last_pop && enter->cycle == moved->cycle + 1;
+  if (hit) expect_insert(h, *enter, summit, summit + raise, summit + HALF_RING + uint32_t(offset));
+
+  uint32_t owed = 1 + 256 + 256 + units_of(chain.length4) + units_of(chain.length5) +
+                  units_of(raise) - (1 + 1 + 256 + 256);
+  h.mac_return(owed);
+  h.settle(4000);
+  return hit;
+}
+
+// Keys near 2^31 away from a window that moved in the previous cycle, swept
+// across the edges of the far band, under EDF with time_ns jumps
+JF_TEST(tr1_window_far_key) {
+  h.reset();
+  h.set_policy(POL_EDF);
+  exhaust_credits(h, 0);
+  h.model().record_inserts = true;
+  uint32_t cases  = 0;
+  uint32_t missed = 0;
+  auto run_case   = [&](uint32_t anchor, uint32_t mover, uint32_t entering) {
+    cases++;
+    if (!far_key_case(h, anchor, mover, entering)) missed++;
+  };
+
+  // Just inside the far band above the moved window, clamped HIGH to 0x87FF
+  run_case(0x1000, 0x0800, 0x7FFF8801);
+
+  const uint32_t anchors[] = {0x00001000u, 0xFFFFC000u, 0x7FFF9000u};
+  for (uint32_t anchor : anchors) {
+    for (int raise = 0; raise < 2; raise++) {
+      uint32_t mover = raise ? anchor + 0x7000 : anchor - 0x800;
+      uint32_t base  = raise ? anchor : mover;
+      uint32_t high  = raise ? mover : anchor;
+      uint32_t span  = high - base;
+      uint32_t lo    = high - uint32_t(WINDOW_SPAN);
+      uint32_t hi    = base + uint32_t(WINDOW_SPAN);
+
+      // Edges of the far band, and the edges that a window missing the last
+      // move, or pairing base with high the wrong way, would give
+      std::vector<uint32_t> points;
+      const uint32_t edges[] = {lo, hi, base, high, base - uint32_t(WINDOW_SPAN),
+                                high + uint32_t(WINDOW_SPAN), anchor - uint32_t(WINDOW_SPAN),
+                                anchor + uint32_t(WINDOW_SPAN)};
+      for (uint32_t edge : edges)
+        for (int delta = -2; delta <= 2; delta++)
+          points.push_back(edge + HALF_RING + uint32_t(delta));
+      points.push_back(lo + HALF_RING - span / 2);
+      points.push_back(base + HALF_RING + span / 2);
+      points.push_back(hi + HALF_RING + span / 2);
+
+      // Near edges
+      for (int delta = -1; delta <= 1; delta++) {
+        points.push_back(lo + uint32_t(delta));
+        points.push_back(hi + uint32_t(delta));
+      }
+      std::sort(points.begin(), points.end());
+      points.erase(std::unique(points.begin(), points.end()), points.end());
+      for (uint32_t entering : points) run_case(anchor, mover, entering);
+    }
+  }
+  h.read(REG_CNT_CLAMPS);
+  restore_credits(h);
+  h.settle();
+  char line[160];
+  snprintf(line, sizeof(line), "window_cases test=%s policy=edf cases=%u pushes_not_consecutive=%u",
+           h.test_name.c_str(), cases, missed);
+  h.metric(line);
+  expect(h, missed == 0, "the mover and the entering key were not pushed in consecutive cycles");
+
+  // WFQ finish tags. The credit that releases the pop of the fourth tag is
+  // moved until that pop follows the mover's push.
+  h.set_policy(POL_WFQ);
+  exhaust_credits(h, 0);
+  const uint32_t raise = 0x3000;
+  const int32_t span   = WINDOW_SPAN;
+  const int32_t wfq_edges[] = {int32_t(raise) - span, -span, 0, int32_t(raise), span,
+                               int32_t(raise) + span};
+  uint32_t wfq_cases = 0;
+  uint32_t wfq_hits  = 0;
+  uint64_t delay     = 0;
+  for (int32_t edge : wfq_edges) {
+    for (int32_t delta = -1; delta <= 1; delta++) {
+      wfq_cases++;
+      bool hit = wfq_far_case(h, raise, edge + delta, delay);
+      for (uint64_t other = 0; other < 16 && !hit; other++)
+        if (other != delay && wfq_far_case(h, raise, edge + delta, other)) {
+          hit   = true;
+          delay = other;
+        }
+      if (hit) wfq_hits++;
+    }
+  }
+  h.read(REG_CNT_CLAMPS);
+  restore_credits(h);
+  h.settle();
+  snprintf(line, sizeof(line), "window_cases test=%s policy=wfq cases=%u hits=%u",
+           h.test_name.c_str(), wfq_cases, wfq_hits);
+  h.metric(line);
+  expect(h, wfq_hits == wfq_cases, "a WFQ far tag did not enter in the cycle after the mover");
+  h.require_cover("clamp_low", 20);
+  h.require_cover("clamp_high", 20);
+}
+
+// A window move in the previous cycle by a PUSH, then the next head arrival
+// enters by a PUSH, as the replacement of a stale pop, or as the replacement
+// of a pop of the last descriptor of its queue
+enum EntryPath {
+  PATH_PUSH,
+  PATH_STALE,
+  PATH_LAST
+};
+
+static bool move_push_case(Harness &h, int path, bool raise, uint32_t entering,
+                           uint64_t credit_delay) {
+  const uint32_t anchor   = 0x1000;
+  const uint32_t mover    = raise ? 0x8FFF : 0x0800;
+  const uint32_t holder   = path == PATH_PUSH ? 1 : 4;
+  h.send(holder, 64, anchor);
+  h.run_until([&] { return h.enq_waiting() == 0; }, 400, "anchor beat");
+  h.run(12);
+  if (path == PATH_STALE) {
+    disable_queue(h, holder);
+    h.run_until([&] { return !h.model().queue(holder).flushing; }, 400, "walk");
+  }
+
+  size_t from = h.model().insert_log.size();
+  h.send(2, 64, mover);
+  h.send(3, 64, entering);
+  uint32_t owed = path == PATH_STALE ? 2 : 3;
+  if (path != PATH_PUSH) {
+    h.run_until([&] { return h.enq_fired_now; }, 400, "mover beat");
+    h.run(credit_delay);
+    h.mac_return(1);
+    owed--;
+  }
+  h.run(30);
+  h.read(REG_CNT_CLAMPS);
+
+  const Model::InsertRecord *moved = insert_of(h, 2, from);
+  const Model::InsertRecord *enter = insert_of(h, 3, from);
+  bool hit = false;
+  if (!moved || !enter) {
+    h.fail("inserts of the moved-window case not seen");
+  } else {
+    int kind = path == PATH_PUSH ? OP_PUSH : OP_REPLACE;
+    hit = moved->kind == OP_PUSH && enter->kind == kind && enter->cycle == moved->cycle + 1 &&
+          (path != PATH_STALE || enter->stale_pop) && (path != PATH_LAST || enter->last_pop);
+    if (hit) expect_insert(h, *enter, raise ? anchor : mover, raise ? mover : anchor, entering);
+  }
+  h.mac_return(owed);
+  h.settle(4000);
+  if (path == PATH_STALE) enable_queue(h, holder);
+  return hit;
+}
+
+JF_TEST(tr2_window_move_push) {
+  h.reset();
+  exhaust_credits(h, 0);
+  h.model().record_inserts = true;
+  const char *names[] = {"push", "stale_replace", "last_replace"};
+  for (int path = PATH_PUSH; path <= PATH_LAST; path++) {
+    for (int raise = 1; raise >= 0; raise--) {
+      // Keys far past and on both sides of the moved edge
+      std::vector<uint32_t> entering;
+      if (raise)
+        entering = {0x0100, 0x0FFF, 0x1000, 0x1001};
+      else
+        entering = {0x8FFF, 0x8800, 0x87FF, 0x87FE};
+      uint32_t hits   = 0;
+      uint64_t delays = path == PATH_PUSH ? 1 : 16;
+      uint64_t delay  = 0;
+      for (uint32_t key : entering) {
+        bool hit = move_push_case(h, path, raise != 0, key, delay);
+        for (uint64_t other = 0; other < delays && !hit; other++)
+          if (other != delay && move_push_case(h, path, raise != 0, key, other)) {
+            hit   = true;
+            delay = other;
+          }
+        if (hit) hits++;
+      }
+      char line[160];
+      snprintf(line, sizeof(line), "window_move test=%s path=%s edge=%s hits=%u of=%zu",
+               h.test_name.c_str(), names[path], raise ? "high" : "base", hits, entering.size());
+      h.metric(line);
+      if (hits != entering.size())
+        h.fail("a %s entry did not follow a window move in the previous cycle", names[path]);
+    }
+  }
+  h.read(REG_CNT_CLAMPS);
+  restore_credits(h);
+  h.settle();
+}
+
+// Live keys straddle 0x8000 and a key far outside the window enters. A key
+// clamped LOW pops first, one clamped HIGH pops last, with equal keys in
+// either order.
+static void straddle_case(Harness &h, uint32_t base, uint32_t high, uint32_t entering) {
+  size_t from = h.model().insert_log.size();
+  send_edf_ranks(h, {{1, base}});
+  h.run(12);
+  send_edf_ranks(h, {{2, high}});
+  h.run(12);
+  send_edf_ranks(h, {{3, entering}});
+  h.run(12);
+  h.read(REG_CNT_CLAMPS);
+  const Model::InsertRecord *enter = insert_of(h, 3, from);
+  int clamp = window_clamp(base, high, entering);
+  if (!enter) {
+    h.fail("insert of the straddle case not seen");
+  } else {
+    expect_insert(h, *enter, base, high, entering);
+    expect(h, clamp != CLAMP_NONE, "the straddle case entered inside the window");
+  }
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  h.mac_return(3);
+  h.settle(4000);
+  h.model().record_pops = false;
+  std::vector<uint32_t> order;
+  for (auto &p : h.model().pop_log) order.push_back(p.queue);
+  bool tie_low  = (high - uint32_t(WINDOW_SPAN)) == base;
+  bool tie_high = (base + uint32_t(WINDOW_SPAN)) == high;
+  bool ok;
+  if (clamp == CLAMP_LOW)
+    ok = order == std::vector<uint32_t>({3, 1, 2}) ||
+         (tie_low && order == std::vector<uint32_t>({1, 3, 2}));
+  else
+    ok = order == std::vector<uint32_t>({1, 2, 3}) ||
+         (tie_high && order == std::vector<uint32_t>({1, 3, 2}));
+  if (!ok)
+    h.fail("window %08x..%08x, key %08x clamped %s left in queue order %u %u %u", base, high,
+           entering, clamp == CLAMP_LOW ? "LOW" : "HIGH", order.size() > 0 ? order[0] : 99,
+           order.size() > 1 ? order[1] : 99, order.size() > 2 ? order[2] : 99);
+}
+
+JF_TEST(tr3_clamp_low_other_bits) {
+  h.reset();
+  h.set_policy(POL_EDF);
+  exhaust_credits(h, 0);
+  h.model().record_inserts = true;
+  struct KeyPair {
+    uint32_t base;
+    uint32_t high;
+  };
+  const KeyPair windows[] = {{0x00007F00u, 0x00008100u},
+                             {0x00007F00u, 0x00007F00u + uint32_t(WINDOW_SPAN)},
+                             {0x7FFFFF00u, 0x80000100u},
+                             {0xFFFF7F00u, 0xFFFF8100u}};
+  for (const KeyPair &w : windows) {
+    uint32_t lo = w.high - uint32_t(WINDOW_SPAN);
+    uint32_t hi = w.base + uint32_t(WINDOW_SPAN);
+    const uint32_t below[] = {lo - 1, w.base - 0x9000, w.base - 0x8000, w.base - 0x40000000u,
+                              lo + HALF_RING};
+    const uint32_t above[] = {hi + 1, w.high + 0x9000, w.high + 0x8000, w.high + 0x40000000u,
+                              lo + HALF_RING - 1};
+    for (uint32_t entering : below) straddle_case(h, w.base, w.high, entering);
+    for (uint32_t entering : above) straddle_case(h, w.base, w.high, entering);
+  }
+  h.read(REG_CNT_CLAMPS);
+  restore_credits(h);
+  h.settle();
+  h.require_cover("clamp_low", 20);
+  h.require_cover("clamp_high", 20);
+}
+
+// ============================================================================
 // Registers
 // ============================================================================
 

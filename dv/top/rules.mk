@@ -44,7 +44,8 @@ TOP_SMALL_TESTS := corner_enq_last_pop corner_push_replace corner_key_wrap corne
                    dr03_window_restart dr04_young_skip dr05_store_full_skew dr06_disable_race \
                    dr07_push_then_pop dr08_walker_progress dr12_wfq_idle_return \
                    dr13_free_accounting dr14_reg_under_traffic enq_reject_flow sr1_host_order \
-                   sr3_sp_idle_return \
+                   sr3_sp_idle_return tr1_window_far_key tr2_window_move_push \
+                   tr3_clamp_low_other_bits \
                    sr4_srpt_remaining sr6_sp_disable_reclaim sp_class_change reg_reset_values \
                    reg_read_write \
                    reg_slverr reg_w1c_enable_refused reg_enable_cancel reg_drain_policy reg_counters \
