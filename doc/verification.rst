@@ -129,7 +129,9 @@ data are offered in either order, and idle buses carry random data. The MAC
 model returns the units of each transferred beat after a random delay, holds
 them all for a while, or drains the wire at 25 bytes per nanosecond and
 returns credits as each packet leaves it. ``time_ns`` advances 2.778 ns per
-cycle from a base that tests place near a wrap of the key. Resets fall at
+cycle from a base that tests place near a wrap of the key. The key window
+tests also move it forward by up to 2^38 ns between two beats, because the
+specification states no limit on its steps. Resets fall at
 random points in traffic, and every port then holds a request from the first
 cycle after ``rst_n`` rises.
 
@@ -224,6 +226,11 @@ Credit debit                    any of zero to two cycles after the pop,
 CNT_POPS and QPOPS              transfers on the dequeue stream in
                                 ``reg_pop_counters``, anything from transfers
                                 to pop decisions elsewhere
+SP round outside both edges     a round both below ``rh[k] - 4095`` and above
+                                ``rb[k] + 4095`` is clamped to the low edge,
+                                as the global window tests the low edge
+                                first. It needs a round about 2^28 away and
+                                is not driven.
 =============================== ===============================================
 
 4 Tests
@@ -265,6 +272,50 @@ corner_all_queues           full   Every queue backlogged with two descriptors
 The push that descends through a node which a replace is refilling cannot be
 seen at the observation interfaces, so it is reached by stimulus and judged by
 the pop order and keys only.
+
+The key window is also driven where it moved in the cycle before a key
+enters, so a clamp that uses the window of the previous cycle, or pairs the
+two registers from different cycles, gives a different key. Each case reads
+CNT_CLAMPS, and each test compares the model's clamp with its own reading of
+the interface specification, section 7.1. A test fails when the block did not
+put the moving insert and the entering key in consecutive cycles, because the
+case then loses its point.
+
+=========================== ====== =============================================
+Test                        Build  Point
+=========================== ====== =============================================
+tr1_window_far_key          small  The tree holds one key, a head arrival
+                                   lowers the base or raises the high edge,
+                                   and a key about 2^31 away enters in the
+                                   next cycle. EDF ranks come from ``time_ns``
+                                   jumps, 235 keys across the far band edges
+                                   and the near edges on three anchors. WFQ
+                                   finish tags of one queue reach 18 keys
+                                   around the far edges as the REPLACE that
+                                   follows the mover's push.
+tr2_window_move_push        small  A head arrival raises the high edge to
+                                   0x8FFF over 0x1000 (or lowers the base to
+                                   0x0800), and the next head arrival enters
+                                   in the next cycle by a PUSH, by the REPLACE
+                                   of a stale pop or by the REPLACE of a pop
+                                   of a last descriptor, with four keys on
+                                   both sides of the moved edge. The credit
+                                   return is swept until the pop falls in
+                                   that cycle.
+tr3_clamp_low_other_bits    small  Under EDF, live keys at 0x7F00 and 0x8100,
+                                   at 0x7F00 and 0xFEFF, and across the 2^31
+                                   and 2^32 wraps of the wide rank, then a key
+                                   far below or far above. A key clamped LOW
+                                   pops first and one clamped HIGH pops last,
+                                   with equal keys in either order.
+=========================== ====== =============================================
+
+The class windows of SP are not driven at rounds 2^28 away. A round of a
+beat is at most one above the largest of ``rb``, ``rh``, the rounds in the
+tree and ``last_round`` of every queue, and all of them start at zero, so a
+round 2^28 away from a class window needs about 2^28 accepted beats. At the
+small build's 50,000 cycles per second that is about 90 minutes of
+simulation, far beyond a test's 300 seconds.
 
 4.2 Design review findings
 --------------------------
