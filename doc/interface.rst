@@ -310,9 +310,10 @@ WINDOW_BASE reads ``root`` (section 10).
 
 Under SP each class *k* keeps a live count ``n[k]``, a round base ``rb[k]``
 and a round high ``rh[k]`` (29 bits). An entry of class *k* with wide round
-*r* entering in cycle *t* is not clamped when ``n[k]`` is zero, and is
-otherwise clamped to ``rh[k] - 4095`` at the lowest and ``rb[k] + 4095`` at the
-highest. At the end of the cycle:
+*r* entering in cycle *t* is not clamped when ``n[k]`` is zero. Otherwise an
+*r* below ``rh[k] - 4095`` becomes that value, and otherwise an *r* above
+``rb[k] + 4095`` becomes that value, with rounds compared modulo 2^29 as in
+section 5.1. At the end of the cycle:
 
 * an entering entry sets ``rb[k]`` and ``rh[k]`` to its clamped round *r'*
   when ``n[k]`` was zero, and otherwise lowers ``rb[k]`` to *r'* and raises
