@@ -10,6 +10,12 @@ GLS_DIR       := $(BUILD)/gls
 GLS_NETLIST   := $(GLS_DIR)/synth/$(TOP).v
 GLS_CELL_DIR  := $(PLATFORM_DIR)/verilog/stdcell
 GLS_CELLS     := $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+
+# Verilator takes the platform's combinational cells and its own flip-flop
+# workaround, with the flip-flops it lacks from dv/gls/jf_gls_cells.v
+GLS_VCELLS    := $(foreach f,$(GLS_CELLS),$(if $(findstring _SEQ_,$(notdir $(f))),,$(f))) \
+                 $(GLS_CELL_DIR)/dff.v \
+                 dv/gls/jf_gls_cells.v
 GLS_TESTS     ?= reset_mid_traffic rand_mix
 GLS_SEED      ?= 1
 GLS_TIMEOUT   ?= 7200
@@ -76,10 +82,10 @@ $(GLS_NETLIST): $(RTL_SOURCES) syn/synth.tcl
 
 # A bind whose module is missing is dropped without a message, so the build
 # fails unless every bound instance made it into the model.
-$(GLS_DIR)/sim/Vjf_top: $(GLS_NETLIST) $(GLS_CELLS) $(MACRO_MODELS) $(GLS_SVA) $(GLS_CPP) $(GLS_HEADERS)
+$(GLS_DIR)/sim/Vjf_top: $(GLS_NETLIST) $(GLS_VCELLS) $(MACRO_MODELS) $(GLS_SVA) $(GLS_CPP) $(GLS_HEADERS)
 	@mkdir -p $(@D)
 	@echo "gls: verilator build of the netlist, log in $(@D)/build.log"
-	@$(GLS_VERILATOR) $(GLS_VFLAGS) -Mdir $(@D) $(GLS_NETLIST) $(GLS_CELLS) $(MACRO_MODELS) $(GLS_SVA) \
+	@$(GLS_VERILATOR) $(GLS_VFLAGS) -Mdir $(@D) $(GLS_NETLIST) $(GLS_VCELLS) $(MACRO_MODELS) $(GLS_SVA) \
 	  $(abspath $(GLS_CPP)) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 	@for name in $(GLS_BOUND); do \
 	  grep -q "$$name" $(@D)/V$(TOP)__Syms.h \
