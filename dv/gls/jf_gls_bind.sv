@@ -10,15 +10,20 @@
 // Tree operation monitor
 // ============================================================================
 
+// The refill path of a pop is internal to the tree, so it is tied to none and
+// the monitor reports every pop as refilled in the flip-flop levels. Only the
+// same-path figures read it.
 bind \jf_tree$jf_pifo_top.u_tree  jf_tree_mon u_tree_mon (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .tree_op_valid (tree_op_valid),
-    .tree_op_ready (tree_op_ready),
-    .tree_op_kind  (tree_op_kind),
-    .tree_op_entry (tree_op_entry),
-    .tree_op_clamp (tree_op_clamp),
-    .tree_pop_entry(tree_pop_entry)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tree_op_valid  (tree_op_valid),
+    .tree_op_ready  (tree_op_ready),
+    .tree_op_kind   (tree_op_kind),
+    .tree_op_entry  (tree_op_entry),
+    .tree_op_clamp  (tree_op_clamp),
+    .tree_pop_entry (tree_pop_entry),
+    .tree_issue_kind('0),
+    .tree_issue_node('0)
 );
 
 // ============================================================================
