@@ -30,6 +30,10 @@ pnr         The OpenROAD flow on the small build, or on one of its units
             that the router reports no DRC violation and that setup and
             hold slack are positive at both corners. Not part of continuous
             integration.
+gls         Synthesis of the small build onto ASAP7 cells, two top-level
+            tests of that netlist against the reference model in Verilator,
+            and a reset of the netlist from unknown state in Icarus
+            (section 11). Not part of continuous integration.
 =========== ===================================================================
 
 ``JOBS`` sets how many tests are built and run at once (2 by default, the
@@ -1026,3 +1030,116 @@ because a requester that has just been granted does not request in the next
 cycle, so the two sources alternate without the bit and the ports leave their
 order free. The run at commit 95ee9f8 took about 22 minutes on 2 parallel
 jobs (``MUTANT_JOBS=2``).
+
+11 Gate-level simulation
+========================
+
+``make gls`` checks the synthesized netlist of the small build. It reads
+``rtl/jf_pifo_small.f`` with ``JF_CFG_SMALL`` and ``JF_ASAP7_MACROS``, the
+file list and defines of ``make pnr``, and synthesizes it with
+``syn/synth.tcl``, the script of ``make synth``, onto the ASAP7 RVT cells at
+the slow corner. The netlist is written to ``build/gls/synth/jf_pifo_top.v``
+and made again when a source under ``rtl/`` changes. Every array of the small
+build is below the macro size, so the netlist holds standard cells only. The
+macro models of ``rtl/lib/asap7`` are compiled in for any macro that a tiled
+array brings in. Note that ``make pnr`` synthesizes through the OpenROAD
+flow, which flattens the design, so the netlist simulated here has the same
+sources and cells but not the same cross-boundary optimization.
+
+The cell models come from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and
+are used where they lie. Icarus reads ``*RVT*.v`` and ``empty.v``. Verilator
+reads the combinational files among them and the platform's ``dff.v``, and
+takes the two flip-flops that the netlist uses (``DFFHQx4`` and
+``DFFASRHQNx1``) from ``dv/gls/jf_gls_cells.v``, written from their Liberty
+functions. The platform's model of ``DFFASRHQNx1`` is a sequential UDP that
+Verilator 5.052 evaluates without non-blocking semantics, so a chain of two
+such flip-flops shifts through in one clock. A first run with it lost every
+AXI4-Lite ready after reset, while the same netlist passed in Icarus.
+
+The target fails when any step fails. ``GLS_TESTS`` and ``GLS_SEED`` select
+other tests, and the results and logs are written to ``build/gls/results/``.
+
+11.1 Top-level tests on the netlist
+-----------------------------------
+
+The tests are run by the harness and reference model of section 2, built
+against the netlist with the flags of the RTL builds and run with
+``+verilator+rand+reset+2``, so every flip-flop starts from a value drawn from
+the seed. The generated C++ of the netlist is compiled at ``-O1``, because at
+``-O2`` gcc had not finished after more than half an hour. The cells are
+simulated with two-state values in Verilator, so unknown values are checked
+by the Icarus step of section 11.2 only.
+
+Synthesis keeps the module hierarchy and the ports of every unit, but it names
+each module after its instance (``jf_tree$jf_pifo_top.u_tree``), so
+``dv/gls/jf_gls_bind.sv`` binds the monitors to the netlist modules under
+those names. A bind whose module is missing is dropped by Verilator without a
+message, so the build fails unless every bound instance is found in the
+model. The refill path that the tree monitor reports for the same-path
+figures is internal to ``jf_tree``, so the netlist bind ties it off and those
+figures are not measured on the netlist. The checks that run on the netlist
+are listed below.
+
+================================ ======== =====================================
+Check                            Runs     Reason
+================================ ======== =====================================
+harness and model checks of      yes      the tree operation and per-queue
+section 2.3                               commit monitors read ports of
+                                          ``jf_tree`` and ``jf_qm``, which the
+                                          netlist keeps
+assertions of the two monitors   yes      they read the same ports
+``jf_regs_chk``                  yes      reads ports of ``jf_regs`` only
+``jf_tree_chk``,                 no       read registers, nets and generate
+``jf_tree_inv_chk``,                      blocks inside the units, which
+``jf_aft_chk``, ``jf_deq_chk``,           synthesis renames, merges or removes
+``jf_qm_chk``, ``jf_rank_chk``,
+``jf_reclaim_chk``,
+``jf_pifo_inv_chk``
+================================ ======== =====================================
+
+The invariants of the requirements are therefore checked on the netlist only
+as far as the model sees them from the ports and monitors (one live entry per
+backlogged queue, the free count read back at the end of
+``reset_mid_traffic``, pop order and keys). Heap order and the subtree
+counters inside the tree are not checked on the netlist.
+
+11.2 Reset from unknown state
+-----------------------------
+
+``dv/gls/jf_gls_reset_tb.v`` runs the netlist in Icarus Verilog, with four
+states and the same cell models, so every flip-flop and memory bit starts
+unknown. The testbench holds every input at a known idle value and clocks the
+netlist for four cycles before reset, which must leave the control outputs
+unknown, so the run shows that it starts from unknown state. It then asserts
+``rst_n`` between clock edges for four cycles, releases it, and checks in
+every cycle from the assertion on that each of the eight control outputs
+(``s_enq_tready``, ``m_rsp_tvalid``, ``m_deq_tvalid``, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready`` and
+``s_axil_rvalid``) is 0 or 1. In reset all eight must be 0, and during
+initialization no ready output may rise before the other three. After the
+four ready outputs rise together, a read of STATUS must return OKAY with
+INIT_DONE set, and 64 idle cycles follow. Data outputs are not checked,
+because they may stay unknown while their valid is low.
+
+11.3 Results
+------------
+
+The results below were measured with ``make gls`` on the RTL of the commit
+that adds this section, on a shared 8-core machine. Synthesis gave 85,713
+cells (4,194 flip-flops with asynchronous reset and 9,981 without) and
+12,021 um2 of cell area. It took 4 minutes 15 seconds, and the Verilator build
+of the netlist took about 10 minutes on two cores.
+
+========================== ======== ========================================= ====== ========
+Step                       Seed     Run                                       Result Run time
+========================== ======== ========================================= ====== ========
+``reset_mid_traffic``      1        3,876 cycles, 9 resets, 2,215 pops        pass   1 s
+``rand_mix``               1        325,234 cycles, 74 resets, 86,065 pops,   pass   45 s
+                                    148 policy changes
+reset from unknown state   none     ready outputs rise 10 cycles after        pass   about
+                                    reset, 82 cycles checked, STATUS read             1 min
+========================== ======== ========================================= ====== ========
+
+Both simulators run the cells with zero delay. The netlist that ``make pnr``
+places and routes, flattened and with its buffers and clock tree, has not been
+simulated.

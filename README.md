@@ -71,8 +71,10 @@ make lint elab test coverage formal mutants
 SymbiYosys proofs at the small size, each stating its depth. `make synth`
 (full-size synthesis and timing) and `make pnr PNR_TOP=<unit>` (the OpenROAD
 flow on one unit of the reduced-size build, from one config and one SDC) run
-outside CI, and so does `make fidelity-sweep` (the EDF fidelity test on
-generated workloads of other seeds and loads).
+outside CI, and so do `make fidelity-sweep` (the EDF fidelity test on
+generated workloads of other seeds and loads) and `make gls` (top-level tests
+and a reset from unknown state on the synthesized netlist of the reduced-size
+build).
 
 ## Measured results
 
@@ -98,6 +100,8 @@ with the make target that measured it.
 | bounded proofs of the tree and the block, small size | every job | 12 of 12 passed | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | -436 ps (missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 417,157 cells, 824,633 um2 | `make synth` |
+| synthesized netlist of the reduced-size build (85,713 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass (1 s and 45 s) | `make gls` |
+| same netlist from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown | `make gls` |
 
 ## Known issues
 
@@ -122,8 +126,13 @@ with the make target that measured it.
   build synthesizes to 77,875 cells, too large to route on this machine, so
   `make pnr` lays it out unit by unit. jf_tree, jf_deq and jf_reclaim route
   with no DRC violation and positive setup and hold slack at both corners.
-  jf_qm, jf_rank, jf_aft and jf_regs have not been laid out, and no gate-level
-  test of the synthesized netlist has run.
+  jf_qm, jf_rank, jf_aft and jf_regs have not been laid out.
+- Gate-level simulation (`make gls`) covers the synthesized netlist of the
+  reduced-size build with hierarchy kept, at zero delay, not the flattened
+  netlist that `make pnr` lays out. Only two top-level tests run on it, and of
+  the bound checkers only the register port checker and the two monitors,
+  because the others read signals inside the units that synthesis renames or
+  removes.
 - Formal proofs run at the small size, whose tree has a single RAM level, so
   forwarding between RAM levels is not covered by them.
 - Mutant M05 (the turn bit between register operations and rechecks) is
