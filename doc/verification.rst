@@ -1057,7 +1057,8 @@ such flip-flops shifts through in one clock. A first run with it lost every
 AXI4-Lite ready after reset, while the same netlist passed in Icarus.
 
 The target fails when any step fails. ``GLS_TESTS`` and ``GLS_SEED`` select
-other tests, and the results and logs are written to ``build/gls/results/``.
+other tests, ``GLS_JOBS`` runs the steps in parallel, and the results and logs
+are written to ``build/gls/results/``.
 
 11.1 Top-level tests on the netlist
 -----------------------------------
@@ -1124,8 +1125,8 @@ because they may stay unknown while their valid is low.
 11.3 Results
 ------------
 
-The results below were measured with ``make gls`` on the RTL of the commit
-that adds this section, on a shared 8-core machine. Synthesis gave 85,713
+The results below were measured with ``make gls`` on the RTL of commit
+a486e8b, on a shared 8-core machine. Synthesis gave 85,713
 cells (4,194 flip-flops with asynchronous reset and 9,981 without) and
 12,021 um2 of cell area. It took 4 minutes 15 seconds, and the Verilator build
 of the netlist took about 10 minutes on two cores.
@@ -1140,6 +1141,9 @@ reset from unknown state   none     ready outputs rise 10 cycles after        pa
                                     reset, 82 cycles checked, STATUS read             1 min
 ========================== ======== ========================================= ====== ========
 
-Both simulators run the cells with zero delay. The netlist that ``make pnr``
-places and routes, flattened and with its buffers and clock tree, has not been
+The RTL build of the same two tests and seeds printed the same counts of
+cycles, resets, pops, rollbacks and every cover point as the netlist. This
+comparison was made by hand and is not part of the target. Both simulators
+run the cells with zero delay. The netlist that ``make pnr`` places and
+routes, flattened and with its buffers and clock tree, has not been
 simulated.

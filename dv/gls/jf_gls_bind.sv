@@ -13,7 +13,7 @@
 // The refill path of a pop is internal to the tree, so it is tied to none and
 // the monitor reports every pop as refilled in the flip-flop levels. Only the
 // same-path figures read it.
-bind \jf_tree$jf_pifo_top.u_tree  jf_tree_mon u_tree_mon (
+bind \jf_tree$jf_pifo_top.u_tree jf_tree_mon u_tree_mon (
     .clk            (clk),
     .rst_n          (rst_n),
     .tree_op_valid  (tree_op_valid),
@@ -30,7 +30,7 @@ bind \jf_tree$jf_pifo_top.u_tree  jf_tree_mon u_tree_mon (
 // Per-queue commit monitor
 // ============================================================================
 
-bind \jf_qm$jf_pifo_top.u_qm  jf_qm_mon u_qm_mon (
+bind \jf_qm$jf_pifo_top.u_qm jf_qm_mon u_qm_mon (
     .clk                 (clk),
     .rst_n               (rst_n),
     .qm_qop_commit       (qm_qop_commit),
@@ -47,7 +47,7 @@ bind \jf_qm$jf_pifo_top.u_qm  jf_qm_mon u_qm_mon (
 
 // The queue width comes from the port, because the netlist keeps no
 // localparam to name
-bind \jf_regs$jf_pifo_top.u_regs  jf_regs_chk #(
+bind \jf_regs$jf_pifo_top.u_regs jf_regs_chk #(
     .QUEUE_AW($bits(regs_qop_queue))
 ) u_regs_chk (
     .clk                (clk),

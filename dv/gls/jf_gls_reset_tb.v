@@ -123,16 +123,17 @@ module jf_gls_reset_tb;
   integer checked;
   integer cycle;
   integer phase_cycle;
-  reg     unknown_before_reset;
-  reg     init_seen;
-  reg     read_seen;
+  reg unknown_before_reset;
+  reg init_seen;
+  reg read_seen;
 
   task report_controls;
     input [8*24-1:0] phase;
     begin
-      $display("ERROR %0s cycle %0d: enq_tready %b rsp_tvalid %b deq_tvalid %b awready %b wready %b bvalid %b arready %b rvalid %b",
-               phase, phase_cycle, s_enq_tready, m_rsp_tvalid, m_deq_tvalid, s_axil_awready,
-               s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid);
+      $display(
+          "ERROR %0s cycle %0d: enq_tready %b rsp_tvalid %b deq_tvalid %b awready %b wready %b bvalid %b arready %b rvalid %b",
+          phase, phase_cycle, s_enq_tready, m_rsp_tvalid, m_deq_tvalid, s_axil_awready,
+          s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid);
     end
   endtask
 
@@ -170,25 +171,25 @@ module jf_gls_reset_tb;
     read_seen            = 1'b0;
 
     // Idle inputs, every output taken when offered
-    rst_n            = 1'b1;
-    s_enq_tvalid     = 1'b0;
-    s_enq_tdata      = {JF_ENQ_DATA_W{1'b0}};
-    m_rsp_tready     = 1'b1;
-    m_deq_tready     = 1'b1;
-    mac_credit_valid = 1'b0;
-    mac_credit_count = {JF_CREDIT_W{1'b0}};
-    time_ns          = 48'd1000000;
-    s_axil_awvalid   = 1'b0;
-    s_axil_awaddr    = {JF_AXIL_AW{1'b0}};
-    s_axil_awprot    = 3'd0;
-    s_axil_wvalid    = 1'b0;
-    s_axil_wdata     = 32'd0;
-    s_axil_wstrb     = 4'd0;
-    s_axil_bready    = 1'b1;
-    s_axil_arvalid   = 1'b0;
-    s_axil_araddr    = {JF_AXIL_AW{1'b0}};
-    s_axil_arprot    = 3'd0;
-    s_axil_rready    = 1'b1;
+    rst_n                = 1'b1;
+    s_enq_tvalid         = 1'b0;
+    s_enq_tdata          = {JF_ENQ_DATA_W{1'b0}};
+    m_rsp_tready         = 1'b1;
+    m_deq_tready         = 1'b1;
+    mac_credit_valid     = 1'b0;
+    mac_credit_count     = {JF_CREDIT_W{1'b0}};
+    time_ns              = 48'd1000000;
+    s_axil_awvalid       = 1'b0;
+    s_axil_awaddr        = {JF_AXIL_AW{1'b0}};
+    s_axil_awprot        = 3'd0;
+    s_axil_wvalid        = 1'b0;
+    s_axil_wdata         = 32'd0;
+    s_axil_wstrb         = 4'd0;
+    s_axil_bready        = 1'b1;
+    s_axil_arvalid       = 1'b0;
+    s_axil_araddr        = {JF_AXIL_AW{1'b0}};
+    s_axil_arprot        = 3'd0;
+    s_axil_rready        = 1'b1;
 
     // Clocked from unknown state, no reset yet
     for (phase_cycle = 0; phase_cycle < PRE_RESET_CYCLES; phase_cycle = phase_cycle + 1) begin

@@ -2,10 +2,7 @@
 # rules.mk : gate-level runs of the small-build netlist
 # ============================================================================
 
-# make gls synthesizes the small build with its RAMs tiled as for make pnr,
-# runs top-level tests on the netlist in Verilator against the reference
-# model, and resets the netlist from unknown state in Icarus. It adds nothing
-# to TESTS and is not part of continuous integration.
+# Outside continuous integration, so nothing here is added to TESTS
 GLS_DIR       := $(BUILD)/gls
 GLS_NETLIST   := $(GLS_DIR)/synth/$(TOP).v
 GLS_CELL_DIR  := $(PLATFORM_DIR)/verilog/stdcell
@@ -18,7 +15,7 @@ GLS_VCELLS    := $(foreach f,$(GLS_CELLS),$(if $(findstring _SEQ_,$(notdir $(f))
                  dv/gls/jf_gls_cells.v
 GLS_TESTS     ?= reset_mid_traffic rand_mix
 GLS_SEED      ?= 1
-GLS_TIMEOUT   ?= 7200
+GLS_TIMEOUT   ?= 1800
 GLS_JOBS      ?= 1
 GLS_VERILATOR := $(VERILATOR)
 IVERILOG      ?= iverilog
@@ -32,7 +29,7 @@ GLS_CPP       := $(wildcard dv/model/*.cpp dv/top/*.cpp)
 GLS_HEADERS   := $(wildcard dv/model/*.h dv/top/*.h)
 
 # The generated model of the netlist is several times the size of the RTL's,
-# and gcc at -O2 spends most of an hour on it, so it is built at -O1
+# and gcc at -O2 takes more than half an hour on it, so it is built at -O1
 GLS_VFLAGS    := --cc --exe --build --assert -j $(VERILATOR_JOBS) --output-groups 8 \
                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                  -Wno-SPECIFYIGN --top-module $(TOP) -o Vjf_top +incdir+rtl/include \
