@@ -1126,30 +1126,30 @@ because they may stay unknown while their valid is low.
 ------------
 
 The results below were measured with ``make gls`` on the RTL of commit
-a486e8b, on a shared 8-core machine. Synthesis gave 85,713
-cells (4,194 flip-flops with asynchronous reset and 9,981 without) and
-12,021 um2 of cell area. A run from an empty build directory took 13
-minutes 10 seconds: 4 minutes 13 seconds for synthesis, 7 minutes 36 seconds
-for the Verilator build on two cores, 48 seconds for the two tests, and 34
-seconds for the Icarus build and run. A second run on the same netlist gave
-the same results.
+edcc3a5, from an empty build directory on a shared 8-core machine. Synthesis
+gave 86,101 cells (4,194 flip-flops with asynchronous reset and 9,981
+without) and 12,056 um2 of cell area. The whole target took 9 minutes 14
+seconds: 3 minutes 38 seconds for synthesis, 4 minutes 28 seconds for the
+Verilator build on two cores, 42 seconds for the two tests, and 26 seconds
+for the Icarus build and run. The same tests had passed on the RTL of commit
+a486e8b (85,713 cells).
 
 ========================== ======== ========================================= ====== ========
 Step                       Seed     Run                                       Result Run time
 ========================== ======== ========================================= ====== ========
 ``reset_mid_traffic``      1        3,876 cycles, 9 resets, 2,215 pops        pass   1 s
-``rand_mix``               1        325,234 cycles, 74 resets, 86,065 pops,   pass   47 s
+``rand_mix``               1        325,234 cycles, 74 resets, 86,065 pops,   pass   41 s
                                     148 policy changes
-reset from unknown state   none     ready outputs rise 10 cycles after        pass   18 s
+reset from unknown state   none     ready outputs rise 10 cycles after        pass   15 s
                                     reset, 82 cycles checked, STATUS read
 ========================== ======== ========================================= ====== ========
 
 The RTL build of the same two tests and seeds printed the same counts of
-cycles, resets, pops, rollbacks and every cover point as the netlist. This
-comparison was made by hand and is not part of the target.
+cycles, resets, pops, rollbacks and every cover point as the netlist, on both
+commits. This comparison was made by hand and is not part of the target.
 
-Two gates were changed by hand in copies of the netlist, to see that the runs
-can fail. An XOR2 made XNOR2 in a key comparator of the root node failed
+Two gates were changed by hand in copies of the netlist of commit a486e8b, to
+see that the runs can fail. An XOR2 made XNOR2 in a key comparator of the root node failed
 ``reset_mid_traffic`` with pop-order errors, and ``rand_mix`` did not end
 within 10 minutes. An AND2 made OR2 elsewhere in ``jf_tree`` passed both
 tests, so the two tests do not reach every gate of the netlist.

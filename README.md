@@ -100,7 +100,7 @@ with the make target that measured it.
 | bounded proofs of the tree and the block, small size | every job | 12 of 12 passed | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | -436 ps (missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 417,157 cells, 824,633 um2 | `make synth` |
-| synthesized netlist of the reduced-size build (85,713 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 13 minutes for the whole target from an empty build directory | `make gls` |
+| synthesized netlist of the reduced-size build (86,101 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 9 minutes for the whole target from an empty build directory | `make gls` |
 | same netlist from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown | `make gls` |
 
 ## Known issues
