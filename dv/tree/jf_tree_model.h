@@ -15,7 +15,12 @@
 // ============================================================================
 
 // clang-format off
-#ifdef JF_CFG_SMALL
+#if defined(JF_CFG_SMALL) && defined(JF_CFG_SMALL_DEEP)
+constexpr const char *kBuildName   = "small4";
+constexpr int         kQueueBits   = 3;
+constexpr int         kIndexBits   = 5;
+constexpr int         kCapacity    = 30;
+#elif defined(JF_CFG_SMALL)
 constexpr const char *kBuildName   = "small";
 constexpr int         kQueueBits   = 3;
 constexpr int         kIndexBits   = 5;

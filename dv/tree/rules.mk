@@ -10,17 +10,23 @@ TREE_RTL        := $(wildcard rtl/jf_tree*.v) rtl/lib/jf_ram_1r1w.v rtl/lib/jf_r
 # and memory.
 TREE_RUN_ARGS   := +seed=1 +verilator+rand+reset+2 +verilator+seed+17
 
-TESTS += tree_full tree_small
+TESTS += tree_full tree_small tree_small4
 
-tree_full_DEPS     := $(BUILD)/tree/full/Vjf_tree
-tree_full_CMD      := $(BUILD)/tree/full/Vjf_tree $(TREE_RUN_ARGS)
-tree_full_TIMEOUT  := 300
-tree_small_DEPS    := $(BUILD)/tree/small/Vjf_tree
-tree_small_CMD     := $(BUILD)/tree/small/Vjf_tree $(TREE_RUN_ARGS)
-tree_small_TIMEOUT := 300
+tree_full_DEPS      := $(BUILD)/tree/full/Vjf_tree
+tree_full_CMD       := $(BUILD)/tree/full/Vjf_tree $(TREE_RUN_ARGS)
+tree_full_TIMEOUT   := 300
+tree_small_DEPS     := $(BUILD)/tree/small/Vjf_tree
+tree_small_CMD      := $(BUILD)/tree/small/Vjf_tree $(TREE_RUN_ARGS)
+tree_small_TIMEOUT  := 300
+tree_small4_DEPS    := $(BUILD)/tree/small4/Vjf_tree
+tree_small4_CMD     := $(BUILD)/tree/small4/Vjf_tree $(TREE_RUN_ARGS)
+tree_small4_TIMEOUT := 300
 
-tree_def_full  :=
-tree_def_small := $(SMALL_DEFINE)
+tree_def_full       :=
+tree_def_small      := $(SMALL_DEFINE)
+
+# Small sizes with a fourth tree level, so two levels sit in RAM
+tree_def_small4     := $(SMALL_DEFINE) JF_CFG_SMALL_DEEP
 
 $(BUILD)/tree/%/Vjf_tree: $(TREE_TB_SOURCES) $(TREE_RTL)
 	@mkdir -p $(@D)

@@ -4,6 +4,7 @@
 //
 // Included inside every module body. The small build (+define+JF_CFG_SMALL)
 // is the formal configuration: 2-way tree, 3 levels, 8 queues, 32 entries.
+// JF_CFG_SMALL_DEEP, added to it, gives the tree a fourth level.
 
 `ifdef JF_CFG_SMALL
 localparam integer JF_QUEUES         = 8;
@@ -12,9 +13,16 @@ localparam integer JF_DESCS          = 32;
 localparam integer JF_INDEX_W        = 5;
 localparam integer JF_TREE_WAYS      = 2;
 localparam integer JF_TREE_TAG_W     = 1;
+`ifdef JF_CFG_SMALL_DEEP
+// Fourth tree level, so levels 2 and 3 sit in RAM
+localparam integer JF_TREE_LEVELS    = 4;
+localparam integer JF_TREE_FF_LEVELS = 2;
+localparam integer JF_TREE_ENTRIES   = 30;
+`else
 localparam integer JF_TREE_LEVELS    = 3;
 localparam integer JF_TREE_FF_LEVELS = 2;
 localparam integer JF_TREE_ENTRIES   = 14;
+`endif
 localparam integer JF_INIT_CYCLES    = 8;
 `else
 localparam integer JF_QUEUES         = 16384;
