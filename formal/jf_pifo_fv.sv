@@ -140,49 +140,52 @@ module jf_pifo_fv #(
   // Tree
   // ==========================================================================
 
-  logic          ff_sorted;
-  logic          ff_tags;
-  logic          ff_counts;
-  logic          ff_heap;
-  logic          ram_sorted;
-  logic          ram_counts;
-  logic          ram_heap;
-  logic          ram_mirror;
-  logic [   4:0] root_total;
-  logic [  13:0] held_valid;
-  logic [EW-1:0] held_entry [14];
+  `include "jf_tree_fv_geometry.svh"
+  `define JF_FV_TREE u_dut.u_tree
+  `include "jf_tree_fv_taps.svh"
+  `undef JF_FV_TREE
+
+  logic                  ff_sorted;
+  logic                  ff_tags;
+  logic                  ff_counts;
+  logic                  ff_heap;
+  logic                  ram_sorted;
+  logic                  ram_tags;
+  logic                  ram_counts;
+  logic                  ram_heap;
+  logic                  ram_mirror;
+  logic                  ram_head_copy;
+  logic [FV_TOTAL_W-1:0] root_total;
+  logic [   FV_HELD-1:0] held_valid;
+  logic [        EW-1:0] held_entry    [FV_HELD];
 
   jf_tree_fv_shape #(
       .SP_MODE(1'b0)
   ) u_shape (
-      .root      (u_dut.u_tree.g_ff[0].g_node[0].node_q),
-      .mid0      (u_dut.u_tree.g_ff[1].g_node[0].node_q),
-      .mid1      (u_dut.u_tree.g_ff[1].g_node[1].node_q),
-      .wr_valid  (u_dut.u_tree.g_ram[0].u_level.wr_valid),
-      .wr_node   (u_dut.u_tree.g_ram[0].u_level.wr_node),
-      .wr_data   (u_dut.u_tree.g_ram[0].u_level.wr_data),
-      .ram0      (u_dut.u_tree.g_ram[0].u_level.u_nodes.g_array.mem[0]),
-      .ram1      (u_dut.u_tree.g_ram[0].u_level.u_nodes.g_array.mem[1]),
-      .ram2      (u_dut.u_tree.g_ram[0].u_level.u_nodes.g_array.mem[2]),
-      .ram3      (u_dut.u_tree.g_ram[0].u_level.u_nodes.g_array.mem[3]),
-      .mirror0   (u_dut.u_tree.g_mirror[0].head_q),
-      .mirror1   (u_dut.u_tree.g_mirror[1].head_q),
-      .mirror2   (u_dut.u_tree.g_mirror[2].head_q),
-      .mirror3   (u_dut.u_tree.g_mirror[3].head_q),
-      .ff_sorted (ff_sorted),
-      .ff_tags   (ff_tags),
-      .ff_counts (ff_counts),
-      .ff_heap   (ff_heap),
-      .ram_sorted(ram_sorted),
-      .ram_counts(ram_counts),
-      .ram_heap  (ram_heap),
-      .ram_mirror(ram_mirror),
-      .root_total(root_total),
-      .held_valid(held_valid),
-      .held_entry(held_entry)
+      .ff_nodes     (tree_ff_bus),
+      .ram_nodes    (tree_ram_bus),
+      .ram_heads    (tree_head_bus),
+      .wr_valid     (tree_wr_valid),
+      .wr_node      (tree_wr_node),
+      .wr_data      (tree_wr_data),
+      .level_idle   (tree_level_idle),
+      .mirror       (tree_mirror),
+      .ff_sorted    (ff_sorted),
+      .ff_tags      (ff_tags),
+      .ff_counts    (ff_counts),
+      .ff_heap      (ff_heap),
+      .ram_sorted   (ram_sorted),
+      .ram_tags     (ram_tags),
+      .ram_counts   (ram_counts),
+      .ram_heap     (ram_heap),
+      .ram_mirror   (ram_mirror),
+      .ram_head_copy(ram_head_copy),
+      .root_total   (root_total),
+      .held_valid   (held_valid),
+      .held_entry   (held_entry)
   );
 
-  wire         ram_idle = u_dut.u_tree.g_ram[0].u_level.stage_kind == JF_OP_NONE;
+  wire         ram_idle = &tree_level_idle;
 
   // One entry per queue and generation, every key within half the window
   // above the base
@@ -193,10 +196,10 @@ module jf_pifo_fv #(
   always_comb begin
     queue_gen_unique = 1'b1;
     keys_in_window   = 1'b1;
-    for (int n = 0; n < 14; n++) begin
+    for (int n = 0; n < FV_HELD; n++) begin
       if (held_valid[n]) begin
         if (16'(held_entry[n][JF_ENTRY_KEY_LSB+:16] - base) > 16'd32767) keys_in_window = 1'b0;
-        for (int o = n + 1; o < 14; o++) begin
+        for (int o = n + 1; o < FV_HELD; o++) begin
           if (held_valid[o] && held_entry[o][JF_ENTRY_GEN_LSB+:JF_QUEUE_AW+JF_GEN_W] ==
               held_entry[n][JF_ENTRY_GEN_LSB+:JF_QUEUE_AW+JF_GEN_W])
             queue_gen_unique = 1'b0;
@@ -243,7 +246,7 @@ module jf_pifo_fv #(
     one_entry_each = 1'b1;
     for (int q = 0; q < JF_QUEUES; q++) begin
       entries_of = 3'(u_dut.qm_push_valid && u_dut.qm_push_queue == JF_QUEUE_AW'(q));
-      for (int n = 0; n < 14; n++) begin
+      for (int n = 0; n < FV_HELD; n++) begin
         if (held_valid[n] && held_entry[n][JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW] == JF_QUEUE_AW'(q))
           entries_of += 3'd1;
       end

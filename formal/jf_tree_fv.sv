@@ -1,10 +1,11 @@
 // ============================================================================
-// jf_tree_fv.sv : formal harness of the PIFO tree, small build
+// jf_tree_fv.sv : formal harness of the PIFO tree, small builds
 // ============================================================================
 
 module jf_tree_fv #(
     parameter bit SP_MODE = 1'b0,
-    parameter int PRELOAD = 0
+    parameter int PRELOAD = 0,
+    parameter bit LAST_LOW = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,20 +20,12 @@ module jf_tree_fv #(
   `include "jf_params.vh"
   `include "jf_defs.vh"
 
-  // ==========================================================================
-  // Small-build geometry
-  // ==========================================================================
+  `include "jf_tree_fv_geometry.svh"
 
   // verilog_format: off
   localparam int EW       = JF_ENTRY_W;
   localparam int KEY_LSB  = JF_ENTRY_KEY_LSB;
   localparam int INDICES  = 16;
-  localparam int VLD_OFF  = 2 * EW;
-  localparam int TAG_OFF  = VLD_OFF + 2;
-  localparam int CNT_OFF  = TAG_OFF + 2;
-  localparam int ROOT_CW  = 3;
-  localparam int MID_CW   = 2;
-  localparam int LEAVES   = 4;
   // verilog_format: on
 
   // ==========================================================================
@@ -211,6 +204,8 @@ module jf_tree_fv #(
   // With PRELOAD above zero the run starts with that many pushes of fixed
   // keys, so that the free operations that follow meet a tree that already
   // reaches the RAM level. Keys mix both window edges around the 2^16 wrap.
+  // With LAST_LOW the last push carries the anchor key clamped LOW, a new
+  // minimum that moves an entry down every level of its path.
   logic [4:0] preloaded;
 
   always @(posedge clk) begin
@@ -227,9 +222,11 @@ module jf_tree_fv #(
     return step[0] ? 16'(anchor + 16'd32760 + 16'(low)) : 16'(anchor + 16'(low));
   endfunction
 
+  wire preload_low = LAST_LOW && preloaded == 5'(PRELOAD - 1);
+  wire [15:0] preload_low_key = SP_MODE ? {3'd0, anchor[12:0]} : anchor;
   wire [JF_INDEX_W-1:0] preload_index = JF_INDEX_W'(preloaded);
   wire [EW-1:0] preload_entry = {
-    preload_key(preloaded),
+    preload_low ? preload_low_key : preload_key(preloaded),
     ~preload_index[JF_QUEUE_AW-1:0],
     preload_index[JF_GEN_W-1:0] ^ preload_index[3:2],
     preload_index
@@ -237,7 +234,8 @@ module jf_tree_fv #(
 
   always @(*) begin
     if (rst_n && preloaded < 5'(PRELOAD)) begin
-      assume (op_valid && op_kind == JF_OP_PUSH && op_clamp == JF_CLAMP_NONE);
+      assume (op_valid && op_kind == JF_OP_PUSH);
+      assume (op_clamp == (preload_low ? JF_CLAMP_LOW : JF_CLAMP_NONE));
       assume (op_entry == preload_entry && op_raw_key == key_of(preload_entry));
     end
   end
@@ -304,50 +302,53 @@ module jf_tree_fv #(
   // Tree internals
   // ==========================================================================
 
-  logic          ff_sorted;
-  logic          ff_tags;
-  logic          ff_counts;
-  logic          ff_heap;
-  logic          ram_sorted;
-  logic          ram_counts;
-  logic          ram_heap;
-  logic          ram_mirror;
-  logic [   4:0] root_total;
-  logic [  13:0] held_valid;
-  logic [EW-1:0] held_entry [14];
+  `define JF_FV_TREE u_tree
+  `include "jf_tree_fv_taps.svh"
+  `undef JF_FV_TREE
+
+  logic                  ff_sorted;
+  logic                  ff_tags;
+  logic                  ff_counts;
+  logic                  ff_heap;
+  logic                  ram_sorted;
+  logic                  ram_tags;
+  logic                  ram_counts;
+  logic                  ram_heap;
+  logic                  ram_mirror;
+  logic                  ram_head_copy;
+  logic [FV_TOTAL_W-1:0] root_total;
+  logic [   FV_HELD-1:0] held_valid;
+  logic [        EW-1:0] held_entry    [FV_HELD];
 
   jf_tree_fv_shape #(
       .SP_MODE(SP_MODE)
   ) u_shape (
-      .root      (u_tree.g_ff[0].g_node[0].node_q),
-      .mid0      (u_tree.g_ff[1].g_node[0].node_q),
-      .mid1      (u_tree.g_ff[1].g_node[1].node_q),
-      .wr_valid  (u_tree.g_ram[0].u_level.wr_valid),
-      .wr_node   (u_tree.g_ram[0].u_level.wr_node),
-      .wr_data   (u_tree.g_ram[0].u_level.wr_data),
-      .ram0      (u_tree.g_ram[0].u_level.u_nodes.g_array.mem[0]),
-      .ram1      (u_tree.g_ram[0].u_level.u_nodes.g_array.mem[1]),
-      .ram2      (u_tree.g_ram[0].u_level.u_nodes.g_array.mem[2]),
-      .ram3      (u_tree.g_ram[0].u_level.u_nodes.g_array.mem[3]),
-      .mirror0   (u_tree.g_mirror[0].head_q),
-      .mirror1   (u_tree.g_mirror[1].head_q),
-      .mirror2   (u_tree.g_mirror[2].head_q),
-      .mirror3   (u_tree.g_mirror[3].head_q),
-      .ff_sorted (ff_sorted),
-      .ff_tags   (ff_tags),
-      .ff_counts (ff_counts),
-      .ff_heap   (ff_heap),
-      .ram_sorted(ram_sorted),
-      .ram_counts(ram_counts),
-      .ram_heap  (ram_heap),
-      .ram_mirror(ram_mirror),
-      .root_total(root_total),
-      .held_valid(held_valid),
-      .held_entry(held_entry)
+      .ff_nodes     (tree_ff_bus),
+      .ram_nodes    (tree_ram_bus),
+      .ram_heads    (tree_head_bus),
+      .wr_valid     (tree_wr_valid),
+      .wr_node      (tree_wr_node),
+      .wr_data      (tree_wr_data),
+      .level_idle   (tree_level_idle),
+      .mirror       (tree_mirror),
+      .ff_sorted    (ff_sorted),
+      .ff_tags      (ff_tags),
+      .ff_counts    (ff_counts),
+      .ff_heap      (ff_heap),
+      .ram_sorted   (ram_sorted),
+      .ram_tags     (ram_tags),
+      .ram_counts   (ram_counts),
+      .ram_heap     (ram_heap),
+      .ram_mirror   (ram_mirror),
+      .ram_head_copy(ram_head_copy),
+      .root_total   (root_total),
+      .held_valid   (held_valid),
+      .held_entry   (held_entry)
   );
 
-  // The RAM level is compared only while no wave is being computed in it.
-  wire        ram_idle = u_tree.g_ram[0].u_level.stage_kind == JF_OP_NONE;
+  // The held entries are compared with the ideal PIFO while every RAM level
+  // is idle.
+  wire        ram_idle = &tree_level_idle;
 
   // Every held entry is live in the ideal PIFO, once
   logic       held_live;
@@ -358,11 +359,11 @@ module jf_tree_fv #(
     held_live   = 1'b1;
     held_unique = 1'b1;
     held_total  = '0;
-    for (int n = 0; n < 14; n++) begin
+    for (int n = 0; n < FV_HELD; n++) begin
       if (held_valid[n]) begin
         held_total += 5'd1;
         if (!held(held_entry[n])) held_live = 1'b0;
-        for (int o = n + 1; o < 14; o++) begin
+        for (int o = n + 1; o < FV_HELD; o++) begin
           if (held_valid[o] && index_of(held_entry[o]) == index_of(held_entry[n]))
             held_unique = 1'b0;
         end
@@ -382,13 +383,17 @@ module jf_tree_fv #(
   tree_count_matches_root :
   assert property (@(posedge clk) disable iff (!rst_n) count == 16'(root_total));
   ram_nodes_sorted :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_sorted);
+  assert property (@(posedge clk) disable iff (!rst_n) ram_sorted);
+  ram_tags_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_tags);
   ram_counters_match :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_counts);
+  assert property (@(posedge clk) disable iff (!rst_n) ram_counts);
   ram_heap_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_heap);
+  assert property (@(posedge clk) disable iff (!rst_n) ram_heap);
   ram_head_mirror :
-  assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_mirror);
+  assert property (@(posedge clk) disable iff (!rst_n) ram_mirror);
+  ram_head_copy_match :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_head_copy);
   held_entries_live :
   assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || (held_live && held_unique &&
                                                                     held_total == live_count));
@@ -398,15 +403,52 @@ module jf_tree_fv #(
   // Reachability
   // ==========================================================================
 
-  // Within the bound of seven cycles the flop levels fill up to five
-  // entries and the RAM level is not reached.
-  reach_five_entries :
-  cover property (@(posedge clk) disable iff (!rst_n) count == 16'd5);
   reach_middle_level :
   cover property (@(posedge clk) disable iff (!rst_n) takes && u_tree.g_ff[1].moved);
   reach_young_skip :
   cover property (@(posedge clk) disable iff (!rst_n) takes && first_young);
   reach_clamped_replace :
   cover property (@(posedge clk) disable iff (!rst_n) takes && puts && op_clamp == JF_CLAMP_LOW);
+
+  // Within the bound of seven cycles from reset the flop levels fill up to
+  // five entries and the RAM level is not reached.
+  if (FV_RAM_LEVELS == 1) begin : g_one_ram_level
+    reach_five_entries :
+    cover property (@(posedge clk) disable iff (!rst_n) count == 16'd5);
+  end
+
+  // Heads and nodes passed between the two RAM levels in the cycle in which
+  // they are computed or written
+  if (FV_RAM_LEVELS > 1) begin : g_two_ram_levels
+    wire [JF_OP_W-1:0] upper_kind = u_tree.g_ram[0].stage_kind;
+    wire upper_takes = upper_kind == JF_OP_POP || upper_kind == JF_OP_REPLACE;
+    wire upper_refills = u_tree.g_ram[0].u_level.refill_valid;
+    wire lower_link = u_tree.ahead_link_level[0];
+
+    reach_ram_forward_pop :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    lower_link && upper_kind == JF_OP_POP && upper_refills);
+    reach_ram_forward_replace :
+    cover property (@(posedge clk) disable iff (!rst_n) lower_link && upper_kind == JF_OP_REPLACE &&
+                    upper_refills && !u_tree.g_ram[0].u_level.x_lt_refill);
+    reach_ram_forward_under_push :
+    cover property (@(posedge clk) disable iff (!rst_n) lower_link && upper_takes &&
+                    upper_refills && u_tree.g_ram[1].stage_kind == JF_OP_PUSH);
+    reach_forward_chain :
+    cover property (@(posedge clk) disable iff (!rst_n) takes && u_tree.g_ff[1].moved &&
+                    u_tree.ahead_link && lower_link);
+    reach_head_bypass_new :
+    cover property (@(posedge clk) disable iff (!rst_n) upper_takes && upper_refills &&
+                    |u_tree.g_ram[1].u_level.g_heads.head_bypass_new_q);
+    reach_head_bypass_old :
+    cover property (@(posedge clk) disable iff (!rst_n) upper_takes && upper_refills &&
+                    |u_tree.g_ram[1].u_level.g_heads.head_bypass_old_q);
+    reach_node_bypass_new :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_tree.g_ram[1].stage_kind != JF_OP_NONE && u_tree.g_ram[1].u_level.bypass_new_q);
+    reach_node_bypass_old :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    u_tree.g_ram[1].stage_kind != JF_OP_NONE && u_tree.g_ram[1].u_level.bypass_old_q);
+  end
 
 endmodule

@@ -1,32 +1,28 @@
 // ============================================================================
-// jf_tree_fv_shape.sv : PIFO tree structure checks, small build
+// jf_tree_fv_shape.sv : PIFO tree structure checks, small builds
 // ============================================================================
 
 module jf_tree_fv_shape #(
     parameter bit SP_MODE = 1'b0
 ) (
-    root,
-    mid0,
-    mid1,
+    ff_nodes,
+    ram_nodes,
+    ram_heads,
     wr_valid,
     wr_node,
     wr_data,
-    ram0,
-    ram1,
-    ram2,
-    ram3,
-    mirror0,
-    mirror1,
-    mirror2,
-    mirror3,
+    level_idle,
+    mirror,
     ff_sorted,
     ff_tags,
     ff_counts,
     ff_heap,
     ram_sorted,
+    ram_tags,
     ram_counts,
     ram_heap,
     ram_mirror,
+    ram_head_copy,
     root_total,
     held_valid,
     held_entry
@@ -34,45 +30,38 @@ module jf_tree_fv_shape #(
 
   `include "jf_params.vh"
   `include "jf_defs.vh"
+  `include "jf_tree_fv_geometry.svh"
 
   // verilog_format: off
-  localparam int EW       = JF_ENTRY_W;
-  localparam int KEY_LSB  = JF_ENTRY_KEY_LSB;
-  localparam int VLD_OFF  = 2 * EW;
-  localparam int TAG_OFF  = VLD_OFF + 2;
-  localparam int CNT_OFF  = TAG_OFF + 2;
-  localparam int ROOT_CW  = 3;
-  localparam int MID_CW   = 2;
-  localparam int LEAF_W   = VLD_OFF + 2;
-  localparam int LEAVES   = 4;
-  localparam int HELD     = 14;
+  localparam int W       = FV_W;
+  localparam int TW      = FV_TW;
+  localparam int EW      = FV_EW;
+  localparam int KEY_LSB = JF_ENTRY_KEY_LSB;
+  localparam int CW      = fv_count_width(0);
+  localparam int N       = FV_NODES;
   // verilog_format: on
 
-  input logic [CNT_OFF+2*ROOT_CW-1:0] root;
-  input logic [CNT_OFF+2*MID_CW-1:0] mid0;
-  input logic [CNT_OFF+2*MID_CW-1:0] mid1;
-  input logic wr_valid;
-  input logic [1:0] wr_node;
-  input logic [LEAF_W-1:0] wr_data;
-  input logic [LEAF_W-1:0] ram0;
-  input logic [LEAF_W-1:0] ram1;
-  input logic [LEAF_W-1:0] ram2;
-  input logic [LEAF_W-1:0] ram3;
-  input logic [EW-1:0] mirror0;
-  input logic [EW-1:0] mirror1;
-  input logic [EW-1:0] mirror2;
-  input logic [EW-1:0] mirror3;
+  input logic [FV_FF_BITS-1:0] ff_nodes;
+  input logic [FV_RAM_BITS-1:0] ram_nodes;
+  input logic [FV_HEAD_BITS-1:0] ram_heads;
+  input logic [FV_RAM_LEVELS-1:0] wr_valid;
+  input logic [FV_ADDR_BITS-1:0] wr_node;
+  input logic [FV_WORD_BITS-1:0] wr_data;
+  input logic [FV_RAM_LEVELS-1:0] level_idle;
+  input logic [FV_MIRROR_BITS-1:0] mirror;
   output logic ff_sorted;
   output logic ff_tags;
   output logic ff_counts;
   output logic ff_heap;
   output logic ram_sorted;
+  output logic ram_tags;
   output logic ram_counts;
   output logic ram_heap;
   output logic ram_mirror;
-  output logic [4:0] root_total;
-  output logic [HELD-1:0] held_valid;
-  output logic [EW-1:0] held_entry[HELD];
+  output logic ram_head_copy;
+  output logic [FV_TOTAL_W-1:0] root_total;
+  output logic [FV_HELD-1:0] held_valid;
+  output logic [EW-1:0] held_entry[FV_HELD];
 
   function automatic logic key_lt(input logic [15:0] a, input logic [15:0] b);
     logic [15:0] diff;
@@ -88,120 +77,178 @@ module jf_tree_fv_shape #(
     return entry[KEY_LSB+:16];
   endfunction
 
-  wire [CNT_OFF+2*MID_CW-1:0] mid[2];
-  assign mid[0] = mid0;
-  assign mid[1] = mid1;
+  // ==========================================================================
+  // Node fields
+  // ==========================================================================
 
-  // A write still in flight is taken over the array contents
-  wire [LEAF_W-1:0] ram[LEAVES];
-  wire [EW-1:0] mirror[LEAVES];
-  assign ram[0]    = (wr_valid && wr_node == 2'd0) ? wr_data : ram0;
-  assign ram[1]    = (wr_valid && wr_node == 2'd1) ? wr_data : ram1;
-  assign ram[2]    = (wr_valid && wr_node == 2'd2) ? wr_data : ram2;
-  assign ram[3]    = (wr_valid && wr_node == 2'd3) ? wr_data : ram3;
-  assign mirror[0] = mirror0;
-  assign mirror[1] = mirror1;
-  assign mirror[2] = mirror2;
-  assign mirror[3] = mirror3;
+  // Entries, valid bits, tags and counters of every node in heap order.
+  // Counters are indexed by child node, not by slot. A write still in flight
+  // is taken over the array contents, and a RAM node under a zero parent
+  // counter reads as empty, with identity tags and zero counters.
+  wire [  N*W*EW-1:0] node_entry;
+  wire [     N*W-1:0] node_valid;
+  wire [  N*W*TW-1:0] node_tag;
+  wire [  N*W*CW-1:0] node_count;
+  wire [       N-1:0] node_checked;
+  wire [     N*EW-1:0] node_copy;
 
-  // Entries, valid bits, tags and counters of all seven nodes. Counters are
-  // indexed by child node, not by slot.
-  logic [EW-1:0] node_entry [7][2];
-  logic [   1:0] node_valid [7];
-  logic [   1:0] node_tag   [3];
-  logic [   2:0] node_count [3][2];
+  for (genvar l = 0; l < FV_LEVELS; l++) begin : g_level
+    localparam int NW = fv_node_width(l);
+    localparam int LCW = fv_count_width(l);
+    localparam int LEAF = (l == FV_LEVELS - 1);
 
-  always_comb begin
-    node_entry[0][0] = root[0+:EW];
-    node_entry[0][1] = root[EW+:EW];
-    node_valid[0]    = root[VLD_OFF+:2];
-    node_tag[0]      = root[TAG_OFF+:2];
-    node_count[0][0] = root[CNT_OFF+:ROOT_CW];
-    node_count[0][1] = root[CNT_OFF+ROOT_CW+:ROOT_CW];
-    for (int m = 0; m < 2; m++) begin
-      node_entry[1+m][0] = mid[m][0+:EW];
-      node_entry[1+m][1] = mid[m][EW+:EW];
-      node_valid[1+m]    = mid[m][VLD_OFF+:2];
-      node_tag[1+m]      = mid[m][TAG_OFF+:2];
-      node_count[1+m][0] = 3'(mid[m][CNT_OFF+:MID_CW]);
-      node_count[1+m][1] = 3'(mid[m][CNT_OFF+MID_CW+:MID_CW]);
-    end
+    for (genvar i = 0; i < fv_nodes_at(l); i++) begin : g_node
+      localparam int G = fv_first_node(l) + i;
+      localparam int P = (l == 0) ? 0 : fv_first_node(l - 1) + i / W;
+      localparam int C = i % W;
 
-    // A leaf is empty when its parent counter is zero, whatever it holds
-    for (int n = 0; n < LEAVES; n++) begin
-      node_entry[3+n][0] = ram[n][0+:EW];
-      node_entry[3+n][1] = ram[n][EW+:EW];
-      node_valid[3+n]    = ram[n][VLD_OFF+:2];
-      if (node_count[1+n/2][n%2] == 0) node_valid[3+n] = 2'b00;
+      wire [NW-1:0] word;
+      wire          empty;
+
+      if (l < FV_FF) begin : g_ff
+        assign word  = ff_nodes[fv_ff_offset(l)+i*NW+:NW];
+        assign empty = 1'b0;
+        assign node_checked[G] = 1'b1;
+      end else begin : g_ram
+        wire pending = wr_valid[l-FV_FF] && (wr_node[fv_addr_offset(l)+:l*TW] == (l * TW)'(i));
+        assign word = pending ? wr_data[fv_word_offset(l)+:NW] : ram_nodes[fv_ram_offset(l)+i*NW+:NW];
+        assign empty = node_count[(P*W+C)*CW+:CW] == '0;
+        assign node_checked[G] = &level_idle[l-FV_FF:0];
+      end
+
+      for (genvar s = 0; s < W; s++) begin : g_slot
+        assign node_entry[(G*W+s)*EW+:EW] = word[s*EW+:EW];
+        assign node_valid[G*W+s] = word[W*EW+s] && !empty;
+        if (LEAF) begin : g_leaf
+          assign node_tag[(G*W+s)*TW+:TW] = TW'(s);
+          assign node_count[(G*W+s)*CW+:CW] = '0;
+        end else begin : g_inner
+          assign node_tag[(G*W+s)*TW+:TW] = empty ? TW'(s) : word[W*EW+W+s*TW+:TW];
+          assign node_count[(G*W+s)*CW+:CW] = empty ? '0 : CW'(word[W*EW+W+W*TW+s*LCW+:LCW]);
+        end
+      end
+
+      // Head copy kept for the level above: the mirror of the first RAM
+      // level, the head arrays below it
+      if (l == FV_FF) begin : g_mirror
+        assign node_copy[G*EW+:EW] = mirror[i*EW+:EW];
+      end else if (l > FV_FF) begin : g_heads
+        wire pending = wr_valid[l-FV_FF] && (wr_node[fv_addr_offset(l)+:l*TW] == (l * TW)'(i));
+        assign node_copy[G*EW+:EW] = pending ? wr_data[fv_word_offset(l)+:EW] :
+            ram_heads[fv_head_offset(l)+i*EW+:EW];
+      end else begin : g_no_copy
+        assign node_copy[G*EW+:EW] = '0;
+      end
     end
   end
 
-  function automatic logic [2:0] ones(input logic [1:0] bits);
-    return 3'(bits[0]) + 3'(bits[1]);
+  function automatic logic [EW-1:0] entry_of(input int node, input int slot);
+    return node_entry[(node*W+slot)*EW+:EW];
   endfunction
 
-  // Sorted nodes, distinct tags and empty slots heading empty subtrees
+  function automatic logic [CW-1:0] count_of(input int node, input int child);
+    return node_count[(node*W+child)*CW+:CW];
+  endfunction
+
+  function automatic logic [TW-1:0] tag_of(input int node, input int slot);
+    return node_tag[(node*W+slot)*TW+:TW];
+  endfunction
+
+  // ==========================================================================
+  // Checks per node
+  // ==========================================================================
+
+  // Sorted slots with a valid prefix, distinct tags, free slots heading
+  // empty subtrees, counters equal to the occupancy of the child node and
+  // below, heap order against the parent slot and the head copy. A RAM node
+  // is checked while no wave is computed at its level or at a RAM level
+  // above it, because until the level above has written a node, the node
+  // may still hold what the array held before it was used.
+  logic [N-1:0] sorted_ok;
+  logic [N-1:0] tags_ok;
+  logic [N-1:0] counts_ok;
+  logic [N-1:0] heap_ok;
+  logic [N-1:0] copy_ok;
+  logic [CW+1:0] below;
 
   always_comb begin
-    ff_sorted = 1'b1;
-    ff_tags   = 1'b1;
-    ff_counts = 1'b1;
-    ff_heap   = 1'b1;
-    for (int n = 0; n < 3; n++) begin
-      if (node_valid[n][1] && !node_valid[n][0]) ff_sorted = 1'b0;
-      if (&node_valid[n] && key_lt(key_of(node_entry[n][1]), key_of(node_entry[n][0])))
-        ff_sorted = 1'b0;
-      if (node_tag[n][0] == node_tag[n][1]) ff_tags = 1'b0;
-      for (int s = 0; s < 2; s++) begin
-        if (!node_valid[n][s] && node_count[n][node_tag[n][s]] != 0) ff_counts = 1'b0;
-      end
-    end
+    for (int l = 0; l < FV_LEVELS; l++) begin
+      for (int i = 0; i < fv_nodes_at(l); i++) begin
+        int g;
+        int p;
+        int c;
+        g            = fv_first_node(l) + i;
+        p            = (l == 0) ? 0 : fv_first_node(l - 1) + i / W;
+        c            = i % W;
+        sorted_ok[g] = 1'b1;
+        tags_ok[g]   = 1'b1;
+        counts_ok[g] = 1'b1;
+        heap_ok[g]   = 1'b1;
+        copy_ok[g]   = 1'b1;
 
-    // Counters are kept per child node. Root counters are checked against
-    // the middle nodes, which are flip-flops too.
-    for (int c = 0; c < 2; c++) begin
-      if (node_count[0][c] != ones(node_valid[1+c]) + node_count[1+c][0] + node_count[1+c][1])
-        ff_counts = 1'b0;
-    end
-    for (int s = 0; s < 2; s++) begin
-      for (int c = 0; c < 2; c++) begin
-        if (node_valid[0][s] && node_valid[1+node_tag[0][s]][c] && key_lt(
-                key_of(node_entry[1+node_tag[0][s]][c]), key_of(node_entry[0][s])
-            ))
-          ff_heap = 1'b0;
-      end
-    end
+        for (int s = 1; s < W; s++) begin
+          if (node_valid[g*W+s] && !node_valid[g*W+s-1]) sorted_ok[g] = 1'b0;
+          if (node_valid[g*W+s] && node_valid[g*W+s-1] &&
+              key_lt(key_of(entry_of(g, s)), key_of(entry_of(g, s - 1))))
+            sorted_ok[g] = 1'b0;
+        end
 
-    ram_sorted = 1'b1;
-    ram_counts = 1'b1;
-    ram_heap   = 1'b1;
-    ram_mirror = 1'b1;
-    for (int n = 0; n < LEAVES; n++) begin
-      if (node_valid[3+n][1] && !node_valid[3+n][0]) ram_sorted = 1'b0;
-      if (&node_valid[3+n] && key_lt(key_of(node_entry[3+n][1]), key_of(node_entry[3+n][0])))
-        ram_sorted = 1'b0;
-      if (node_valid[3+n][0] && mirror[n] != node_entry[3+n][0]) ram_mirror = 1'b0;
-    end
-    for (int m = 0; m < 2; m++) begin
-      for (int s = 0; s < 2; s++) begin
-        if (node_count[1+m][s] != ones(node_valid[3+2*m+s])) ram_counts = 1'b0;
-        for (int c = 0; c < 2; c++) begin
-          if (node_valid[1+m][s] && node_valid[3+2*m+node_tag[1+m][s]][c] && key_lt(
-                  key_of(node_entry[3+2*m+node_tag[1+m][s]][c]), key_of(node_entry[1+m][s])
-              ))
-            ram_heap = 1'b0;
+        for (int s = 0; s < W; s++) begin
+          for (int t = s + 1; t < W; t++) if (tag_of(g, s) == tag_of(g, t)) tags_ok[g] = 1'b0;
+          if (!node_valid[g*W+s] && count_of(g, tag_of(g, s)) != '0) counts_ok[g] = 1'b0;
+        end
+
+        if (l > 0) begin
+          below = '0;
+          for (int s = 0; s < W; s++) below += (CW + 2)'(node_valid[g*W+s]) + (CW + 2)'(count_of(g, s));
+          if (below != (CW + 2)'(count_of(p, c))) counts_ok[g] = 1'b0;
+          for (int s = 0; s < W; s++) begin
+            if (node_valid[p*W+s] && tag_of(p, s) == TW'(c)) begin
+              for (int t = 0; t < W; t++) begin
+                if (node_valid[g*W+t] && key_lt(key_of(entry_of(g, t)), key_of(entry_of(p, s))))
+                  heap_ok[g] = 1'b0;
+              end
+            end
+          end
+        end
+
+        if (l >= FV_FF && node_valid[g*W] && node_copy[g*EW+:EW] != entry_of(g, 0)) copy_ok[g] = 1'b0;
+
+        if (!node_checked[g]) begin
+          sorted_ok[g] = 1'b1;
+          tags_ok[g]   = 1'b1;
+          counts_ok[g] = 1'b1;
+          heap_ok[g]   = 1'b1;
+          copy_ok[g]   = 1'b1;
         end
       end
     end
+  end
 
-    root_total = 5'(ones(node_valid[0])) + 5'(node_count[0][0]) + 5'(node_count[0][1]);
+  // ==========================================================================
+  // Results
+  // ==========================================================================
 
-    // Held entries in one list
-    for (int n = 0; n < 7; n++) begin
-      for (int s = 0; s < 2; s++) begin
-        held_valid[2*n+s] = node_valid[n][s];
-        held_entry[2*n+s] = node_entry[n][s];
-      end
+  always_comb begin
+    ff_sorted     = &sorted_ok[FV_FF_NODES-1:0];
+    ff_tags       = &tags_ok[FV_FF_NODES-1:0];
+    ff_counts     = &counts_ok[FV_FF_NODES-1:0];
+    ff_heap       = &heap_ok[FV_FF_NODES-1:0];
+    ram_sorted    = &sorted_ok[N-1:FV_FF_NODES];
+    ram_tags      = &tags_ok[N-1:FV_FF_NODES];
+    ram_counts    = &counts_ok[N-1:FV_FF_NODES];
+    ram_heap      = &heap_ok[N-1:FV_FF_NODES];
+    ram_mirror    = &copy_ok[fv_first_node(FV_FF+1)-1:FV_FF_NODES];
+    ram_head_copy = 1'b1;
+    for (int g = fv_first_node(FV_FF + 1); g < N; g++) ram_head_copy &= copy_ok[g];
+
+    root_total    = '0;
+    for (int s = 0; s < W; s++)
+      root_total += FV_TOTAL_W'(node_valid[s]) + FV_TOTAL_W'(count_of(0, s));
+
+    for (int n = 0; n < FV_HELD; n++) begin
+      held_valid[n] = node_valid[n];
+      held_entry[n] = node_entry[n*EW+:EW];
     end
   end
 

@@ -1,5 +1,5 @@
 # ============================================================================
-# rules.mk : SymbiYosys jobs on the small build
+# rules.mk : SymbiYosys jobs on the small builds
 # ============================================================================
 
 # Each job copies the harness, the shipped RTL and the include files into its
@@ -7,37 +7,45 @@
 # reports PASS, so a failure, an error, a time-out or an unreached cover
 # fails the target.
 FORMAL_DIR  := $(BUILD)/formal
-FORMAL_SV   := $(wildcard formal/*.sv)
+FORMAL_SV   := $(wildcard formal/*.sv formal/*.svh)
 FORMAL_RTL  := $(shell sed -n 's|^\(rtl/[^ ]*\.v\)$$|\1|p' $(RTL_F_FULL))
 FORMAL_INC  := rtl/include/jf_params.vh rtl/include/jf_defs.vh
 FORMAL_JOBS := tree_host tree_sp tree_preload_host tree_preload_sp tree_cover_host tree_cover_sp \
                pifo_shape pifo_queues pifo_cover pifo_preload_shape pifo_preload_queues \
-               pifo_preload_cover
+               pifo_preload_cover tree_deep_host tree_deep_sp tree_deep_cover_host tree_deep_cover_sp
 
-formal_sby_tree_host            := jf_tree
-formal_task_tree_host           := host
-formal_sby_tree_sp              := jf_tree
-formal_task_tree_sp             := sp
-formal_sby_tree_preload_host    := jf_tree_preload
-formal_task_tree_preload_host   := host
-formal_sby_tree_preload_sp      := jf_tree_preload
-formal_task_tree_preload_sp     := sp
-formal_sby_tree_cover_host      := jf_tree_cover
-formal_task_tree_cover_host     := host
-formal_sby_tree_cover_sp        := jf_tree_cover
-formal_task_tree_cover_sp       := sp
-formal_sby_pifo_shape           := jf_pifo
-formal_task_pifo_shape          := shape
-formal_sby_pifo_queues          := jf_pifo
-formal_task_pifo_queues         := queues
-formal_sby_pifo_cover           := jf_pifo_cover
-formal_task_pifo_cover          :=
-formal_sby_pifo_preload_shape   := jf_pifo_preload
-formal_task_pifo_preload_shape  := shape
-formal_sby_pifo_preload_queues  := jf_pifo_preload
-formal_task_pifo_preload_queues := queues
-formal_sby_pifo_preload_cover   := jf_pifo_preload_cover
-formal_task_pifo_preload_cover  :=
+formal_sby_tree_host             := jf_tree
+formal_task_tree_host            := host
+formal_sby_tree_sp               := jf_tree
+formal_task_tree_sp              := sp
+formal_sby_tree_preload_host     := jf_tree_preload
+formal_task_tree_preload_host    := host
+formal_sby_tree_preload_sp       := jf_tree_preload
+formal_task_tree_preload_sp      := sp
+formal_sby_tree_cover_host       := jf_tree_cover
+formal_task_tree_cover_host      := host
+formal_sby_tree_cover_sp         := jf_tree_cover
+formal_task_tree_cover_sp        := sp
+formal_sby_tree_deep_host        := jf_tree_deep
+formal_task_tree_deep_host       := host
+formal_sby_tree_deep_sp          := jf_tree_deep
+formal_task_tree_deep_sp         := sp
+formal_sby_tree_deep_cover_host  := jf_tree_deep_cover
+formal_task_tree_deep_cover_host := host
+formal_sby_tree_deep_cover_sp    := jf_tree_deep_cover
+formal_task_tree_deep_cover_sp   := sp
+formal_sby_pifo_shape            := jf_pifo
+formal_task_pifo_shape           := shape
+formal_sby_pifo_queues           := jf_pifo
+formal_task_pifo_queues          := queues
+formal_sby_pifo_cover            := jf_pifo_cover
+formal_task_pifo_cover           :=
+formal_sby_pifo_preload_shape    := jf_pifo_preload
+formal_task_pifo_preload_shape   := shape
+formal_sby_pifo_preload_queues   := jf_pifo_preload
+formal_task_pifo_preload_queues  := queues
+formal_sby_pifo_preload_cover    := jf_pifo_preload_cover
+formal_task_pifo_preload_cover   :=
 
 SBY ?= sby
 

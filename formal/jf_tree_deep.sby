@@ -1,0 +1,32 @@
+# ============================================================================
+# jf_tree_deep.sby : PIFO tree alone, two RAM levels, after fifteen pushes
+# ============================================================================
+
+[tasks]
+host
+sp
+
+[options]
+mode bmc
+depth 22
+timeout 600
+
+[engines]
+abc bmc3
+
+[script]
+host: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -I . -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
+sp: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -I . -G SP_MODE=1 -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
+prep -top jf_tree_fv
+async2sync
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+setundef -anyseq
+opt_clean
+
+[files]
+jf_tree_fv.sv
+jf_tree_fv_shape.sv
