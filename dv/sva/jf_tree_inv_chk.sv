@@ -11,8 +11,13 @@ module jf_tree_inv_chk (
     tree_op_kind,
     tree_op_entry,
     tree_pop_entry,
+    tree_first_valid,
+    tree_first_entry,
     tree_first_young,
+    tree_second_valid,
+    tree_second_entry,
     tree_count,
+    tree_empty,
     root_nodes,
     child_nodes
 );
@@ -62,8 +67,13 @@ module jf_tree_inv_chk (
   input logic [JF_OP_W-1:0] tree_op_kind;
   input logic [EW-1:0] tree_op_entry;
   input logic [EW-1:0] tree_pop_entry;
+  input logic tree_first_valid;
+  input logic [EW-1:0] tree_first_entry;
   input logic tree_first_young;
+  input logic tree_second_valid;
+  input logic [EW-1:0] tree_second_entry;
   input logic [15:0] tree_count;
+  input logic tree_empty;
   input logic [ROOT_W-1:0] root_nodes;
   input logic [W*CHILD_W-1:0] child_nodes;
 
@@ -161,6 +171,38 @@ module jf_tree_inv_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tree_count == root_total);
 
   // ==========================================================================
+  // First and second entries
+  // ==========================================================================
+
+  // The first entry is the root head. The second is root entry 1 or the head
+  // below root entry 0, whichever is smaller, and no smaller than either.
+  logic second_next;
+  always_comb begin
+    second_next = (root_valid[1] && tree_second_entry == root_entry[1]) ||
+        (below_valid[0] && tree_second_entry == below_entry[0]);
+    if (root_valid[1] && key_lt(
+            root_entry[1][KEY_LSB+:16], tree_second_entry[KEY_LSB+:16], tree_sp_mode
+        ))
+      second_next = 1'b0;
+    if (below_valid[0] && key_lt(
+            below_entry[0][KEY_LSB+:16], tree_second_entry[KEY_LSB+:16], tree_sp_mode
+        ))
+      second_next = 1'b0;
+  end
+
+  first_valid_right :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tree_first_valid == (tree_count != 16'd0) && tree_empty == (tree_count == 16'd0) &&
+                   tree_second_valid == (tree_count > 16'd1));
+
+  first_is_root_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tree_first_valid |-> root_valid[0] && tree_first_entry == root_entry[0]);
+
+  second_is_next_minimum :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_second_valid |-> second_next);
+
+  // ==========================================================================
   // Sorted nodes, counters and heap order of the two top levels
   // ==========================================================================
 
@@ -253,19 +295,219 @@ module jf_tree_inv_chk (
   keys_within_half_window :
   assert property (@(posedge clk) disable iff (!rst_n) root_valid[0] |-> span_ok);
 
+  // ==========================================================================
+  // Every node of a small tree
+  // ==========================================================================
+
+  // Where the tree has few nodes (the small builds), every node is checked
+  // in every cycle by the rules of the formal proof: sorted slots with a
+  // valid prefix, distinct tags, free slots over empty subtrees, counters
+  // equal to the occupancy below, heap order against the parent slot, the
+  // head mirror and head arrays equal to slot 0, and every entry held once,
+  // as many as the tree counts. A write still in flight is taken over the
+  // array contents, and a RAM node under a zero parent counter reads as
+  // empty. A RAM node is checked while no wave is computed at its level or a
+  // RAM level above it, and the whole tree while every RAM level is idle.
+  function automatic int nodes_at(int lvl);
+    return 1 << (lvl * TW);
+  endfunction
+
+  function automatic int first_node(int lvl);
+    int first = 0;
+    for (int l = 0; l < lvl; l++) first += nodes_at(l);
+    return first;
+  endfunction
+
+  // verilog_format: off
+  localparam int FF         = JF_TREE_FF_LEVELS;
+  localparam int LEVELS     = JF_TREE_LEVELS;
+  localparam int ALL_NODES  = first_node(LEVELS);
+  localparam int ALL_CW     = count_width(0);
+  localparam int SMALL_TREE = (JF_TREE_ENTRIES <= 64) ? 1 : 0;
+  // verilog_format: on
+
+  if (SMALL_TREE != 0) begin : g_small_tree
+    wire [ALL_NODES*W*EW-1:0] node_entry;
+    wire [   ALL_NODES*W-1:0] node_valid;
+    wire [ALL_NODES*W*TW-1:0] node_tag;
+    wire [ALL_NODES*W*ALL_CW-1:0] node_count;
+    wire [     ALL_NODES-1:0] node_checked;
+    wire [  ALL_NODES*EW-1:0] node_copy;
+    wire [LEVELS-FF-1:0] level_idle;
+
+    for (genvar r = 0; r < LEVELS - FF; r++) begin : g_idle
+      assign level_idle[r] = jf_tree.g_ram[r].u_level.stage_kind == JF_OP_NONE;
+    end
+
+    for (genvar l = 0; l < LEVELS; l++) begin : g_level
+      localparam int LCW = count_width(l);
+      localparam int LEAF = (l == LEVELS - 1) ? 1 : 0;
+      localparam int NODE_W = W * EW + W + ((LEAF != 0) ? 0 : W * TW + W * LCW);
+
+      for (genvar i = 0; i < nodes_at(l); i++) begin : g_node
+        localparam int G = first_node(l) + i;
+        localparam int P = (l == 0) ? 0 : first_node(l - 1) + i / W;
+        localparam int C = i % W;
+
+        wire [NODE_W-1:0] word;
+        wire empty;
+
+        if (l < FF) begin : g_flops
+          assign word            = jf_tree.g_ff[l].nodes[i*NODE_W+:NODE_W];
+          assign empty           = 1'b0;
+          assign node_checked[G] = 1'b1;
+        end else begin : g_ram
+          wire pending = jf_tree.g_ram[l-FF].u_level.wr_valid &&
+              (int'(jf_tree.g_ram[l-FF].u_level.wr_node) == i);
+          assign word = pending ? jf_tree.g_ram[l-FF].u_level.wr_data :
+              jf_tree.g_ram[l-FF].u_level.u_nodes.g_array.mem[i];
+          assign empty = node_count[(P*W+C)*ALL_CW+:ALL_CW] == '0;
+          assign node_checked[G] = &level_idle[l-FF:0];
+          if (l == FF) begin : g_mirror
+            assign node_copy[G*EW+:EW] = jf_tree.mirror[i*EW+:EW];
+          end else begin : g_heads
+            assign node_copy[G*EW+:EW] = pending ? word[EW-1:0] :
+                jf_tree.g_ram[l-FF].u_level.g_heads.g_col[i%W].u_heads.g_array.mem[i/W];
+          end
+        end
+        if (l < FF) begin : g_no_copy
+          assign node_copy[G*EW+:EW] = '0;
+        end
+
+        for (genvar s = 0; s < W; s++) begin : g_slot
+          assign node_entry[(G*W+s)*EW+:EW] = word[s*EW+:EW];
+          assign node_valid[G*W+s] = word[W*EW+s] && !empty;
+          if (LEAF != 0) begin : g_leaf
+            assign node_tag[(G*W+s)*TW+:TW] = TW'(s);
+            assign node_count[(G*W+s)*ALL_CW+:ALL_CW] = '0;
+          end else begin : g_inner
+            assign node_tag[(G*W+s)*TW+:TW] = empty ? TW'(s) : word[W*EW+W+s*TW+:TW];
+            assign node_count[(G*W+s)*ALL_CW+:ALL_CW] = empty ? '0 :
+                ALL_CW'(word[W*EW+W+W*TW+s*LCW+:LCW]);
+          end
+        end
+      end
+    end
+
+    logic [ALL_NODES-1:0] node_sorted;
+    logic [ALL_NODES-1:0] node_tags;
+    logic [ALL_NODES-1:0] node_counts;
+    logic [ALL_NODES-1:0] node_heap;
+    logic [ALL_NODES-1:0] node_copies;
+    logic [ALL_CW+1:0] below;
+    logic [15:0] held_total;
+    logic held_unique;
+
+    always_comb begin
+      for (int l = 0; l < LEVELS; l++) begin
+        for (int i = 0; i < nodes_at(l); i++) begin
+          int g;
+          int p;
+          int c;
+          g              = first_node(l) + i;
+          p              = (l == 0) ? 0 : first_node(l - 1) + i / W;
+          c              = i % W;
+          node_sorted[g] = 1'b1;
+          node_tags[g]   = 1'b1;
+          node_counts[g] = 1'b1;
+          node_heap[g]   = 1'b1;
+          node_copies[g] = 1'b1;
+
+          for (int s = 1; s < W; s++) begin
+            if (node_valid[g*W+s] && (!node_valid[g*W+s-1] || key_lt(
+                    node_entry[(g*W+s)*EW+KEY_LSB+:16], node_entry[(g*W+s-1)*EW+KEY_LSB+:16], tree_sp_mode
+                )))
+              node_sorted[g] = 1'b0;
+          end
+
+          for (int s = 0; s < W; s++) begin
+            for (int t = s + 1; t < W; t++) begin
+              if (node_tag[(g*W+s)*TW+:TW] == node_tag[(g*W+t)*TW+:TW]) node_tags[g] = 1'b0;
+            end
+            if (!node_valid[g*W+s] && node_count[(g*W+int'(node_tag[(g*W+s)*TW+:TW]))*ALL_CW+:ALL_CW] != '0)
+              node_counts[g] = 1'b0;
+          end
+
+          if (l > 0) begin
+            below = '0;
+            for (int s = 0; s < W; s++) begin
+              below = below + (ALL_CW + 2)'(node_valid[g*W+s]) + (ALL_CW + 2)'(node_count[(g*W+s)*ALL_CW+:ALL_CW]);
+            end
+            if (below != (ALL_CW + 2)'(node_count[(p*W+c)*ALL_CW+:ALL_CW])) node_counts[g] = 1'b0;
+            for (int s = 0; s < W; s++) begin
+              if (node_valid[p*W+s] && int'(node_tag[(p*W+s)*TW+:TW]) == c) begin
+                for (int t = 0; t < W; t++) begin
+                  if (node_valid[g*W+t] && key_lt(
+                          node_entry[(g*W+t)*EW+KEY_LSB+:16], node_entry[(p*W+s)*EW+KEY_LSB+:16], tree_sp_mode
+                      ))
+                    node_heap[g] = 1'b0;
+                end
+              end
+            end
+          end
+
+          if (l >= FF && node_valid[g*W] && node_copy[g*EW+:EW] != node_entry[g*W*EW+:EW]) node_copies[g] = 1'b0;
+
+          if (!node_checked[g]) begin
+            node_sorted[g] = 1'b1;
+            node_tags[g]   = 1'b1;
+            node_counts[g] = 1'b1;
+            node_heap[g]   = 1'b1;
+            node_copies[g] = 1'b1;
+          end
+        end
+      end
+
+      held_total  = '0;
+      held_unique = 1'b1;
+      for (int n = 0; n < ALL_NODES * W; n++) begin
+        if (node_valid[n]) begin
+          held_total = held_total + 16'd1;
+          for (int o = n + 1; o < ALL_NODES * W; o++) begin
+            if (node_valid[o] && node_entry[o*EW+:JF_INDEX_W] == node_entry[n*EW+:JF_INDEX_W])
+              held_unique = 1'b0;
+          end
+        end
+      end
+    end
+
+    all_nodes_sorted :
+    assert property (@(posedge clk) disable iff (!rst_n) &node_sorted);
+
+    all_tags_distinct :
+    assert property (@(posedge clk) disable iff (!rst_n) &node_tags);
+
+    all_counters_match :
+    assert property (@(posedge clk) disable iff (!rst_n) &node_counts);
+
+    all_heap_order :
+    assert property (@(posedge clk) disable iff (!rst_n) &node_heap);
+
+    head_copies_match :
+    assert property (@(posedge clk) disable iff (!rst_n) &node_copies);
+
+    entries_held_once :
+    assert property (@(posedge clk) disable iff (!rst_n) &level_idle |-> held_unique && held_total == tree_count);
+  end
+
 endmodule
 
 bind jf_tree jf_tree_inv_chk u_tree_inv_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .tree_sp_mode    (tree_sp_mode),
-    .tree_op_valid   (tree_op_valid),
-    .tree_op_ready   (tree_op_ready),
-    .tree_op_kind    (tree_op_kind),
-    .tree_op_entry   (tree_op_entry),
-    .tree_pop_entry  (tree_pop_entry),
-    .tree_first_young(tree_first_young),
-    .tree_count      (tree_count),
-    .root_nodes      (g_ff[0].nodes),
-    .child_nodes     (g_ff[1].nodes)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tree_sp_mode     (tree_sp_mode),
+    .tree_op_valid    (tree_op_valid),
+    .tree_op_ready    (tree_op_ready),
+    .tree_op_kind     (tree_op_kind),
+    .tree_op_entry    (tree_op_entry),
+    .tree_pop_entry   (tree_pop_entry),
+    .tree_first_valid (tree_first_valid),
+    .tree_first_entry (tree_first_entry),
+    .tree_first_young (tree_first_young),
+    .tree_second_valid(tree_second_valid),
+    .tree_second_entry(tree_second_entry),
+    .tree_count       (tree_count),
+    .tree_empty       (tree_empty),
+    .root_nodes       (g_ff[0].nodes),
+    .child_nodes      (g_ff[1].nodes)
 );
