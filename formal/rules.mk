@@ -10,9 +10,12 @@ FORMAL_DIR  := $(BUILD)/formal
 FORMAL_SV   := $(wildcard formal/*.sv formal/*.svh)
 FORMAL_RTL  := $(shell sed -n 's|^\(rtl/[^ ]*\.v\)$$|\1|p' $(RTL_F_FULL))
 FORMAL_INC  := rtl/include/jf_params.vh rtl/include/jf_defs.vh
-FORMAL_JOBS := tree_host tree_sp tree_preload_host tree_preload_sp tree_cover_host tree_cover_sp \
-               pifo_shape pifo_queues pifo_cover pifo_preload_shape pifo_preload_queues \
-               pifo_preload_cover tree_deep_host tree_deep_sp tree_deep_cover_host tree_deep_cover_sp
+
+# Longest jobs first, so that the short ones fill in behind them
+FORMAL_JOBS := pifo_preload_shape pifo_preload_queues pifo_shape pifo_queues tree_deep_host \
+               tree_deep_sp tree_sp tree_host tree_preload_host tree_preload_sp pifo_cover \
+               pifo_preload_cover tree_deep_cover_host tree_deep_cover_sp tree_cover_host \
+               tree_cover_sp
 
 formal_sby_tree_host             := jf_tree
 formal_task_tree_host            := host

@@ -299,15 +299,17 @@ module jf_tree_inv_chk (
   // Every node of a small tree
   // ==========================================================================
 
-  // Where the tree has few nodes (the small builds), every node is checked
-  // in every cycle by the rules of the formal proof: sorted slots with a
-  // valid prefix, distinct tags, free slots over empty subtrees, counters
-  // equal to the occupancy below, heap order against the parent slot, the
-  // head mirror and head arrays equal to slot 0, and every entry held once,
-  // as many as the tree counts. A write still in flight is taken over the
-  // array contents, and a RAM node under a zero parent counter reads as
-  // empty. A RAM node is checked while no wave is computed at its level or a
-  // RAM level above it, and the whole tree while every RAM level is idle.
+  // Where the tree has few nodes (the small builds), every node is checked in
+  // every cycle by the rules of the formal proof: sorted slots with a valid
+  // prefix, distinct tags, free slots over empty subtrees, counters equal to
+  // the occupancy below, heap order against the parent slot, the head mirror
+  // and head arrays equal to slot 0, and as many entries held as the tree
+  // counts. Which entries are held is left to the reference models, because
+  // the block may hold a stale entry and a live one with the same index. A
+  // write still in flight is taken over the array contents, and a RAM node
+  // under a zero parent counter reads as empty. A RAM node is checked while no
+  // wave is computed at its level or a RAM level above it, and the whole tree
+  // while every RAM level is idle.
   function automatic int nodes_at(int lvl);
     return 1 << (lvl * TW);
   endfunction
@@ -396,7 +398,6 @@ module jf_tree_inv_chk (
     logic [ALL_NODES-1:0] node_copies;
     logic [ALL_CW+1:0] below;
     logic [15:0] held_total;
-    logic held_unique;
 
     always_comb begin
       for (int l = 0; l < LEVELS; l++) begin
@@ -458,17 +459,8 @@ module jf_tree_inv_chk (
         end
       end
 
-      held_total  = '0;
-      held_unique = 1'b1;
-      for (int n = 0; n < ALL_NODES * W; n++) begin
-        if (node_valid[n]) begin
-          held_total = held_total + 16'd1;
-          for (int o = n + 1; o < ALL_NODES * W; o++) begin
-            if (node_valid[o] && node_entry[o*EW+:JF_INDEX_W] == node_entry[n*EW+:JF_INDEX_W])
-              held_unique = 1'b0;
-          end
-        end
-      end
+      held_total = '0;
+      for (int n = 0; n < ALL_NODES * W; n++) held_total = held_total + 16'(node_valid[n]);
     end
 
     all_nodes_sorted :
@@ -486,8 +478,8 @@ module jf_tree_inv_chk (
     head_copies_match :
     assert property (@(posedge clk) disable iff (!rst_n) &node_copies);
 
-    entries_held_once :
-    assert property (@(posedge clk) disable iff (!rst_n) &level_idle |-> held_unique && held_total == tree_count);
+    entries_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) &level_idle |-> held_total == tree_count);
   end
 
 endmodule
