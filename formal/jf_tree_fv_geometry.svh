@@ -75,15 +75,18 @@ function automatic int fv_head_offset(int lvl);
   return offset;
 endfunction
 
+// The root total is kept wider than any counter sum, so that a wrong
+// counter cannot wrap into agreement. A tree with a single RAM level has no
+// head arrays and gets a one-bit dummy head bus.
 // verilog_format: off
-localparam int FV_NODES      = fv_first_node(FV_LEVELS);
-localparam int FV_FF_NODES   = fv_first_node(FV_FF);
-localparam int FV_HELD       = FV_NODES * FV_W;
-localparam int FV_TOTAL_W    = 8;
-localparam int FV_FF_BITS    = fv_ff_offset(FV_FF);
-localparam int FV_RAM_BITS   = fv_ram_offset(FV_LEVELS);
-localparam int FV_WORD_BITS  = fv_word_offset(FV_LEVELS);
-localparam int FV_ADDR_BITS  = fv_addr_offset(FV_LEVELS);
-localparam int FV_HEAD_BITS  = (fv_head_offset(FV_LEVELS) == 0) ? 1 : fv_head_offset(FV_LEVELS);
+localparam int FV_NODES       = fv_first_node(FV_LEVELS);
+localparam int FV_FF_NODES    = fv_first_node(FV_FF);
+localparam int FV_HELD        = FV_NODES * FV_W;
+localparam int FV_TOTAL_W     = 8;
+localparam int FV_FF_BITS     = fv_ff_offset(FV_FF);
+localparam int FV_RAM_BITS    = fv_ram_offset(FV_LEVELS);
+localparam int FV_WORD_BITS   = fv_word_offset(FV_LEVELS);
+localparam int FV_ADDR_BITS   = fv_addr_offset(FV_LEVELS);
+localparam int FV_HEAD_BITS   = (fv_head_offset(FV_LEVELS) == 0) ? 1 : fv_head_offset(FV_LEVELS);
 localparam int FV_MIRROR_BITS = fv_nodes_at(FV_FF) * FV_EW;
 // verilog_format: on

@@ -85,12 +85,12 @@ module jf_tree_fv_shape #(
   // Counters are indexed by child node, not by slot. A write still in flight
   // is taken over the array contents, and a RAM node under a zero parent
   // counter reads as empty, with identity tags and zero counters.
-  wire [  N*W*EW-1:0] node_entry;
-  wire [     N*W-1:0] node_valid;
-  wire [  N*W*TW-1:0] node_tag;
-  wire [  N*W*CW-1:0] node_count;
-  wire [       N-1:0] node_checked;
-  wire [     N*EW-1:0] node_copy;
+  wire [N*W*EW-1:0] node_entry;
+  wire [   N*W-1:0] node_valid;
+  wire [N*W*TW-1:0] node_tag;
+  wire [N*W*CW-1:0] node_count;
+  wire [     N-1:0] node_checked;
+  wire [  N*EW-1:0] node_copy;
 
   for (genvar l = 0; l < FV_LEVELS; l++) begin : g_level
     localparam int NW = fv_node_width(l);

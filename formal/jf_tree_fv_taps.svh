@@ -8,10 +8,10 @@
 wire [    FV_FF_BITS-1:0] tree_ff_bus;
 wire [   FV_RAM_BITS-1:0] tree_ram_bus;
 wire [  FV_HEAD_BITS-1:0] tree_head_bus;
-wire [FV_RAM_LEVELS-1:0] tree_wr_valid;
+wire [ FV_RAM_LEVELS-1:0] tree_wr_valid;
 wire [  FV_ADDR_BITS-1:0] tree_wr_node;
 wire [  FV_WORD_BITS-1:0] tree_wr_data;
-wire [FV_RAM_LEVELS-1:0] tree_level_idle;
+wire [ FV_RAM_LEVELS-1:0] tree_level_idle;
 wire [FV_MIRROR_BITS-1:0] tree_mirror = `JF_FV_TREE.mirror;
 
 for (genvar k = 0; k < FV_FF; k++) begin : g_ff_tap
