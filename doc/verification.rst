@@ -22,6 +22,8 @@ elab        Yosys elaboration of the full build (RAMs tiled onto the macros,
             which are black boxes) and of the small build. Any latch,
             combinational loop, undriven or multiply driven net fails it.
 test        Every self-checking test below ``dv/``.
+formal      Bounded SymbiYosys proofs of the tree and the whole block at small
+            sizes (section 11).
 synth       Full-size synthesis and timing at the slow corner, after
             fan-out buffering and with ideal wires. Reports go to
             ``build/synth/``. Not part of continuous integration.
@@ -684,3 +686,194 @@ register operations and rechecks in ``jf_qm``) survives and is waived,
 because a requester that has just been granted does not request in the next
 cycle, so the two sources alternate without the bit and the ports leave their
 order free. The run took about 6 minutes on 4 parallel jobs.
+
+11 Formal proofs
+================
+
+``make formal`` runs bounded SymbiYosys proofs of the tree alone and of the
+whole block at small sizes. Each job runs one task of one ``.sby`` file of
+``formal/`` on a copy of the shipped RTL and passes only when SymbiYosys
+reports PASS, so a failed assertion, an error, an unreached cover and a
+time-out (600 seconds per job) all fail the target. The target prints the
+depth of every job as it starts and ends with the line
+``formal: N of N jobs passed``. ``JOBS`` sets how many jobs run at once.
+
+11.1 Configurations
+-------------------
+
+The proofs use the two tree configurations below. Both keep the small sizes
+of the other units (8 queues, 32 descriptors, 5-bit indices).
+
+========================================== ==== ====== ========== ========== =======
+Defines                                    Ways Levels Flip-flops RAM levels Entries
+========================================== ==== ====== ========== ========== =======
+``JF_CFG_SMALL``                           2    3      0, 1       2          14
+``JF_CFG_SMALL`` and ``JF_CFG_SMALL_DEEP`` 2    4      0, 1       2, 3       30
+========================================== ==== ====== ========== ========== =======
+
+The second configuration is the smallest in which one RAM level refills from
+another. Only there does ``jf_tree_ahead`` forward a head from one RAM level
+to the level above it in the cycle in which it is computed, and only there is
+a head array read (level 3) bypassed by a write of its own level still in
+flight. It is proved for the tree alone. The tree unit test runs the same
+configuration as ``tree_small4``, with ``jf_tree_inv_chk`` bound.
+
+11.2 Harnesses
+--------------
+
+The harness files are listed below.
+
+================================== ============================================
+File                               Content
+================================== ============================================
+``formal/jf_tree_fv.sv``           tree alone: legal operation stream, ideal
+                                   PIFO with the two-cycle visibility rule,
+                                   output and internal properties, covers
+``formal/jf_pifo_fv.sv``           whole block, ``JF_CFG_SMALL`` only, with
+                                   host ranks and the registers at their reset
+                                   values
+``formal/jf_tree_fv_shape.sv``     structure of every tree node, any small
+                                   geometry
+``formal/jf_tree_fv_geometry.svh`` node layout of the configured tree
+``formal/jf_tree_fv_taps.svh``     node registers, node arrays, head arrays,
+                                   writes in flight and the head mirror
+================================== ============================================
+
+The tree harness may offer an operation in any cycle, within the tree's
+input rules. Keys of live entries lie within half a window above an anchor,
+which is one of two values (one puts the 2^16 wrap inside the window) and
+moves only while the tree is empty. Inserted keys lie within 7 of either
+window edge, clamped keys sit at the edge they name, indices are below 16,
+and the queue and generation fields follow from the index, so a mixed-up
+entry shows. Reset may fall in any cycle after the first. Array contents are
+never initialized, as in the design.
+
+A job with ``PRELOAD`` set starts with that many pushes of fixed keys at both
+window edges, one per cycle from the first cycle the tree is ready, and the
+operations after them are free. With ``LAST_LOW`` the last of them carries
+the anchor key clamped LOW, a new minimum, which moves one entry down every
+level of its path and leaves level 3 occupied. The deep jobs use 15 such
+pushes, which take steps 2 to 16, so their operations are free from step 17.
+
+11.3 Jobs
+---------
+
+The jobs are listed below in the order in which ``make formal`` starts them,
+with their depth (steps from reset, the first being step 0) and their wall
+time. Every job passed.
+
+=========================== ============ ========= ===== ============= ========
+Job                         Harness      Start     Depth Engine        Time (s)
+=========================== ============ ========= ===== ============= ========
+pifo_preload_shape, _queues block        6 beats   28,27 abc bmc3      486, 174
+pifo_shape, pifo_queues     block        reset     24,23 abc bmc3      255, 331
+tree_deep_host, _sp         tree, deep   15 pushes 22    abc bmc3      406, 435
+tree_sp, tree_host          tree, small  reset     7     abc bmc3      362, 358
+tree_preload_host, _sp      tree, small  10 pushes 16    abc bmc3      316, 533
+pifo_cover                  block        reset     24    smtbmc yices  204
+pifo_preload_cover          block        6 beats   28    smtbmc yices  320
+tree_deep_cover_host, _sp   tree, deep   15 pushes 23    smtbmc yices  207, 163
+tree_cover_host, _sp        tree, small  10 pushes 16    smtbmc yices  32, 38
+=========================== ============ ========= ===== ============= ========
+
+Every tree job runs twice, in host order (``_host``) and in SP order
+(``_sp``). The times were taken on an 8-core machine that other work kept
+at a load average of 8 to 15 throughout. The deep jobs, the block jobs and
+``tree_sp`` ran two at a time. The other tree jobs ran in a ``make formal``
+run with ``JOBS=8``, which was stopped after ``tree_sp``, ``pifo_shape`` and
+``pifo_queues`` had reached the 600-second limit with each solver getting
+about a third of a core. The whole target has therefore not been timed. Its
+jobs add up to 77 minutes at the rates above, 20 of them in the four deep
+jobs, which is 9.6 minutes on eight cores if the jobs pack perfectly.
+
+11.4 Properties
+---------------
+
+The tree properties below hold in every step of every tree job. Each also
+runs as a concurrent assertion in Verilator: in ``jf_tree_inv_chk``, bound to
+``jf_tree`` in the tree unit tests and in the top-level builds, or in
+``jf_tree_chk``, bound in the top-level builds. The relations to the ideal
+PIFO are checked in simulation by the reference models of the tree and
+top-level testbenches.
+
+=============================== =============================================== ================================
+Property                        Rule                                            Verilator assertion
+=============================== =============================================== ================================
+count_matches                   ``tree_count`` equals the live entries,         count_step, empty_flag,
+                                ``tree_empty`` that they are none               first_valid_right
+pop_takes_live_entry            a POP or REPLACE takes a live entry             pop_takes_candidate
+pop_not_young                   and never the entry inserted one cycle before   pop_not_young, pop_skips_young
+pop_takes_minimum               whose key is the smallest visible key           pop_takes_visible_minimum
+pop_matches_candidate           and equals the entry shown one cycle before     pop_takes_candidate
+first_valid_right               first and second valid for one and two entries  first_valid_right
+first_is_minimum                the first entry is live and the smallest,       first_is_root_head, young_flag
+                                flagged young when inserted one cycle before
+second_is_next_minimum          the second entry is the next smallest           second_is_next_minimum
+ff_nodes_sorted,                slots of every node sorted with a valid         top_nodes_sorted,
+ram_nodes_sorted                prefix                                          all_nodes_sorted (small)
+ff_tags_distinct,               tags of every node distinct                     all_tags_distinct (small)
+ram_tags_distinct
+ff_counters_match,              every counter equals the entries of its child   root_counters_match,
+ram_counters_match,             node and below, a free slot heads an empty      all_counters_match (small),
+tree_count_matches_root         child, and the root counters add up to          count_matches_root
+                                ``tree_count``
+ff_heap_order, ram_heap_order   no entry below a slot is smaller than the slot  top_heap_order,
+                                                                                all_heap_order (small)
+ram_head_mirror,                the head mirror of the first RAM level and the  head_copies_match (small)
+ram_head_copy_match             head arrays below it equal slot 0 of their
+                                nodes
+held_entries_live               every held entry is live and held once, and     entries_counted (small), with
+                                the held entries are as many as the live ones   the entries left to the models
+=============================== =============================================== ================================
+
+A node write still in flight is taken over the array contents, and a RAM
+node under a zero parent counter reads as empty. A RAM node is checked while
+no wave is computed at its level or at a RAM level above it, because until
+the level above has written its node, a node may still hold what the array
+held before it was used. The held entries are compared while every RAM level
+is idle. Assertions marked small check every node in every cycle and are
+built where the tree holds at most 64 entries, that is in the small
+configurations. The block jobs prove the same tree rules in host order
+together with the entry accounting, one live entry per backlogged queue, one
+entry per queue and generation, and the key window, which ``jf_pifo_inv_chk``
+checks in Verilator.
+
+11.5 Reachability and limits
+----------------------------
+
+The deep cover jobs reach the events below, at the first step given for host
+and SP order. Each event names the cycle in which it happens at a RAM level.
+
+=============================== ========================================== ==== ====
+Cover                           Event                                      Host SP
+=============================== ========================================== ==== ====
+reach_ram_forward_pop           level 2 pops and refills from the head     19   19
+                                that level 3 computes in the same cycle
+reach_ram_forward_replace       the same for a REPLACE whose entry goes    19   19
+                                down
+reach_ram_forward_under_push    the same while level 3 computes a push     19   19
+reach_head_bypass_new           a level 3 head read bypassed by the write  20   20
+                                computed one cycle before
+reach_node_bypass_new           a level 3 node read bypassed in the same   20   20
+                                way
+reach_head_bypass_old           a level 3 head read bypassed by the write  21   21
+                                computed two cycles before
+reach_node_bypass_old           a level 3 node read bypassed in the same   21   21
+                                way
+reach_forward_chain             the last flip-flop level refills from a    22   19
+                                level 2 head that itself comes from
+                                level 3
+=============================== ========================================== ==== ====
+
+The deep proofs reach step 21, so every event above falls within them,
+except the chain in host order. The forwarding events are followed by two
+more checked steps, the bypasses of the older write by none. In host order
+the chain is first reached at step 22, one step past the bound, so there it
+is checked in simulation only. Five free operations fit within the deep bound (steps 17 to 21) and
+the deep jobs start from one fixed state. Step 21 alone took about three
+minutes of solver time, so a bound of 23 would not fit the 600 seconds
+allowed per job. The proofs are bounded, so a fault that needs
+more operations than the bound, or another start state, is not excluded.
+The full geometry (4 ways, 7 levels, RAM levels 3 to 6) is not proved, so
+the three- and four-deep forwarding chains across RAM levels are left to
+simulation. The block jobs run on the single-RAM-level configuration only.

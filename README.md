@@ -68,10 +68,10 @@ make lint elab test coverage formal mutants
 ```
 
 `.ci/run` installs what it needs and runs it. `make formal` runs bounded
-SymbiYosys proofs at the small size, each stating its depth. `make synth`
-(full-size synthesis and timing) and `make pnr PNR_TOP=<unit>` (the OpenROAD
-flow on one unit of the reduced-size build, from one config and one SDC) run
-outside CI.
+SymbiYosys proofs at the small sizes, with one and with two RAM levels in the
+tree, each stating its depth. `make synth` (full-size synthesis and timing)
+and `make pnr PNR_TOP=<unit>` (the OpenROAD flow on one unit of the
+reduced-size build, from one config and one SDC) run outside CI.
 
 ## Measured results
 
@@ -90,7 +90,7 @@ with the make target that measured it.
 | EDF miss rate above the ideal-EDF model | 0.5 points or less | 1.5 points (missed) | `make test` |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out) | `make coverage` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
-| bounded proofs of the tree and the block, small size | every job | 12 of 12 passed | `make formal` |
+| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 16 of 16 passed, not all in one run | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | -436 ps (missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 417,157 cells, 824,633 um2 | `make synth` |
 
@@ -120,8 +120,17 @@ with the make target that measured it.
 - The same-path figure of the tree and top-level tests does not confirm that
   the pattern was reached. The tree is ready in every cycle, so the figure
   cannot fail and is reported as a measurement only.
-- Formal proofs run at the small size, whose tree has a single RAM level, so
-  forwarding between RAM levels is not covered by them.
+- Formal proofs are bounded and run at small sizes. The tree with two RAM
+  levels is proved to depth 22 from one preloaded state, with five free
+  operations. That bound reaches the forwarding from level 3 to level 2 and
+  the level 3 write bypasses. The chain from level 3 through level 2 into the
+  flip-flop levels falls within it in SP order only (host order first reaches
+  it at step 22). The three- and four-deep chains of the full tree are not
+  proved, and the block is proved with one RAM level only.
+- `make formal` with `JOBS=8` has not been timed on an idle machine. On a
+  shared machine under other load, three jobs (tree_sp, pifo_shape,
+  pifo_queues) reached the 600-second job limit in such a run, though each
+  passes in 255 to 362 seconds when run two at a time.
 - Mutant M05 (the turn bit between register operations and rechecks) is
   waived: the two sources alternate without it, and their order is free at
   the ports.
