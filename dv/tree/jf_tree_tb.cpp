@@ -48,7 +48,9 @@ class Random {
 
 // The bound tree checker counts the head-forwarding chains and the bypasses
 // of writes in flight, and jf_tree_cover_count reads them.
-#ifdef JF_CFG_SMALL
+#if defined(JF_CFG_SMALL) && defined(JF_CFG_SMALL_DEEP)
+constexpr int kRamLevels = 2;
+#elif defined(JF_CFG_SMALL)
 constexpr int kRamLevels = 1;
 #else
 constexpr int kRamLevels = 4;
@@ -146,7 +148,10 @@ struct CoverCounts {
 // it to the child with the smallest counter, ties to the lowest child), and
 // each key is above every key on its path, so it lands where planned and the
 // slots keep the child of their own index.
-#ifdef JF_CFG_SMALL
+#if defined(JF_CFG_SMALL) && defined(JF_CFG_SMALL_DEEP)
+constexpr int kWays   = 2;
+constexpr int kLevels = 4;
+#elif defined(JF_CFG_SMALL)
 constexpr int kWays   = 2;
 constexpr int kLevels = 3;
 #else
@@ -1240,7 +1245,7 @@ int main(int argc, char **argv) {
   chain_stream(bench, "pop_burst",      seed_base + 21, ChainPattern::kPopBurst,  scaled(40000, 4000));
   chain_stream(bench, "replace",        seed_base + 22, ChainPattern::kReplace,   scaled(40000, 4000));
   chain_stream(bench, "push_first",     seed_base + 23, ChainPattern::kPushFirst, scaled(40000, 4000));
-  chain_stream(bench, "biased",         seed_base + 24, ChainPattern::kBiased,    scaled(80000, 8000));
+  chain_stream(bench, "biased",         seed_base + 24, ChainPattern::kBiased,    scaled(80000, kRamLevels > 1 ? 240000 : 8000));
   // clang-format on
 
   std::printf("METRIC tree_%s_op_rate_random %.4f\n", kBuildName, random_rate.rate());
