@@ -137,3 +137,34 @@ known-issues list of the README.
    holds 276 ps of slack before placement                forwarded level-3 head is registered.
    only
 == ============================================ ======== ========================================== ===================================
+
+6 Review of the clamp and pop-decision timing
+=============================================
+
+The timing work on the clamp and the pop decision changed how the window and
+the inserted key reach the tree, although no operation moved by a cycle and
+no rule of the specification changed. The changed plan was reviewed by a
+reviewer who had no part in it and worked from the requirements and that plan
+only. The findings are listed below.
+
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  Testing a key against both registers of a    serious  The pick of the pair, which reads           tr1_window_far_key, rank_full
+   lazy window pair and taking either result             registers only, selects the sign bit of
+   is wrong for keys about 2^31 away: with               the register that the pair resolves to.
+   base pair (0x800, 0x1000) and high 0x1000,            The SP class windows use the same form.
+   the key 0x7FFF_8801 is clamped LOW instead
+   of HIGH and pops first
+2  A push clamp taken from flip-flops one cycle serious  The push head's outcome is computed in the tr2_window_move_push
+   ahead misses a window move of the previous            cycle of the insert, from the push FIFO
+   cycle: after a push of 0x8FFF over 0x1000,            head, against the window of that cycle.
+   the next head 0x0100 enters unclamped and
+   the live keys span more than 2^15
+3  The same-class flag of the late clamp        minor    The flag is set whenever the policy is not tr3_clamp_low_other_bits
+   override defined by the top key bits lets a           SP, and is class equality under SP only.
+   LOW key outside SP sort behind 0x8100
+4  No timing budget after the change: by stage  serious  Timed by synthesis after every round of    ``make synth``, README
+   estimates the SP refill path still misses             fixes, and the SRPT backlog path that
+   by about 100 ps                                       became the worst was restructured too.
+== ============================================ ======== ========================================== ===================================
