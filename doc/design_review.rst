@@ -150,10 +150,10 @@ only. The findings are listed below.
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
 == ============================================ ======== ========================================== ===================================
-1  Testing a key against both registers of a    serious  The pick of the pair, which reads           tr1_window_far_key, rank_full
-   lazy window pair and taking either result             registers only, selects the sign bit of
-   is wrong for keys about 2^31 away: with               the register that the pair resolves to.
-   base pair (0x800, 0x1000) and high 0x1000,            The SP class windows use the same form.
+1  Testing a key against both registers of a    serious  The pick of the pair, which reads           tr1_window_far_key, for the global
+   lazy window pair and taking either result             registers only, selects the sign bit of    window. The SP form is not reached
+   is wrong for keys about 2^31 away: with               the register that the pair resolves to.    by a test, because SP rounds cannot
+   base pair (0x800, 0x1000) and high 0x1000,            The SP class windows use the same form.    be driven 2^28 apart at the ports.
    the key 0x7FFF_8801 is clamped LOW instead
    of HIGH and pops first
 2  A push clamp taken from flip-flops one cycle serious  The push head's outcome is computed in the tr2_window_move_push
