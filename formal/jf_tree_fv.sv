@@ -13,6 +13,7 @@ module jf_tree_fv #(
     input logic [25:0] op_entry,
     input logic [15:0] op_raw_key,
     input logic [1:0] op_clamp,
+    input logic op_refill,
     input logic anchor_in
 );
 
@@ -57,8 +58,13 @@ module jf_tree_fv #(
       .tree_op_ready    (ready),
       .tree_op_kind     (op_kind),
       .tree_op_entry    (op_entry),
-      .tree_op_raw_key  (op_raw_key),
       .tree_op_clamp    (op_clamp),
+      // Both compare inputs carry the inserted key, so either pick is sound
+      .tree_op_push_key    (op_raw_key),
+      .tree_op_push_clamp  (op_clamp),
+      .tree_op_refill      (op_refill),
+      .tree_op_refill_key  (op_raw_key),
+      .tree_op_refill_clamp(op_clamp),
       .tree_pop_entry   (pop_entry),
       .tree_first_valid (first_valid),
       .tree_first_entry (first_entry),

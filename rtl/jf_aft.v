@@ -45,8 +45,12 @@ module jf_aft (
     tree_op_ready,
     tree_op_kind,
     tree_op_entry,
-    tree_op_raw_key,
     tree_op_clamp,
+    tree_op_push_key,
+    tree_op_push_clamp,
+    tree_op_refill,
+    tree_op_refill_key,
+    tree_op_refill_clamp,
     tree_pop_entry,
     tree_first_valid,
     tree_first_entry,
@@ -59,6 +63,18 @@ module jf_aft (
     rank_sp_rb,
     rank_sp_rh,
     rank_sp_empty,
+    rank_base_new,
+    rank_base_old,
+    rank_base_both,
+    rank_high_new,
+    rank_high_old,
+    rank_high_both,
+    rank_sp_rb_new,
+    rank_sp_rb_old,
+    rank_sp_rb_both,
+    rank_sp_rh_new,
+    rank_sp_rh_old,
+    rank_sp_rh_both,
     aft_enter_wkey,
     deq_grant,
     aft_pop_valid,
@@ -137,8 +153,12 @@ module jf_aft (
   input  wire                            tree_op_ready;
   output wire [JF_OP_W-1:0]              tree_op_kind;
   output wire [JF_ENTRY_W-1:0]           tree_op_entry;
-  output wire [JF_KEY_W-1:0]             tree_op_raw_key;
   output wire [JF_CLAMP_W-1:0]           tree_op_clamp;
+  output wire [JF_KEY_W-1:0]             tree_op_push_key;
+  output wire [JF_CLAMP_W-1:0]           tree_op_push_clamp;
+  output wire                            tree_op_refill;
+  output wire [JF_KEY_W-1:0]             tree_op_refill_key;
+  output wire [JF_CLAMP_W-1:0]           tree_op_refill_clamp;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire [JF_ENTRY_W-1:0]           tree_pop_entry;
@@ -156,6 +176,18 @@ module jf_aft (
   input  wire [8*JF_WROUND_W-1:0]        rank_sp_rb;
   input  wire [8*JF_WROUND_W-1:0]        rank_sp_rh;
   input  wire [7:0]                      rank_sp_empty;
+  input  wire [JF_WKEY_W-1:0]         rank_base_new;
+  input  wire [JF_WKEY_W-1:0]         rank_base_old;
+  input  wire                         rank_base_both;
+  input  wire [JF_WKEY_W-1:0]         rank_high_new;
+  input  wire [JF_WKEY_W-1:0]         rank_high_old;
+  input  wire                         rank_high_both;
+  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rb_new;
+  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rb_old;
+  input  wire [7:0]                   rank_sp_rb_both;
+  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rh_new;
+  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rh_old;
+  input  wire [7:0]                   rank_sp_rh_both;
   output wire [JF_WKEY_W-1:0]            aft_enter_wkey;
 
   // Dequeue handoff
@@ -358,8 +390,16 @@ module jf_aft (
   wire [JF_UNITS_W-1:0] head_units =
       {1'b0, head_len[JF_LEN_W-1:6]} + {{(JF_UNITS_W - 1) {1'b0}}, |head_len[5:0]};
 
+  // enq_count - deq_count is one exactly when enq_count + ~deq_count is zero.
+  // A sum is zero when every bit of a ^ b equals the carry that the lower
+  // bits would pass on had their sum been zero, a | b one place down, so no
+  // carry chain follows the reads.
+  wire [JF_COUNT_W-1:0] last_a = enq_count;
+  wire [JF_COUNT_W-1:0] last_b = ~deq_count;
+  wire [JF_COUNT_W-1:0] last_carry = {last_a[JF_COUNT_W-2:0] | last_b[JF_COUNT_W-2:0], 1'b0};
+
   wire stale = (cand_gen != enq_gen) || disable_hit;
-  wire last = (enq_count - deq_count) == ONE_COUNT;
+  wire last = ((last_a ^ last_b) == last_carry);
   wire refill_from_push = stale || last;
 
   // New dequeue state
@@ -416,6 +456,18 @@ module jf_aft (
       .sp_rb       (rank_sp_rb),
       .sp_rh       (rank_sp_rh),
       .sp_empty    (rank_sp_empty),
+      .base_new_w  (rank_base_new),
+      .base_old_w  (rank_base_old),
+      .base_both   (rank_base_both),
+      .high_new_w  (rank_high_new),
+      .high_old_w  (rank_high_old),
+      .high_both   (rank_high_both),
+      .sp_rb_new   (rank_sp_rb_new),
+      .sp_rb_old   (rank_sp_rb_old),
+      .sp_rb_both  (rank_sp_rb_both),
+      .sp_rh_new   (rank_sp_rh_new),
+      .sp_rh_old   (rank_sp_rh_old),
+      .sp_rh_both  (rank_sp_rh_both),
       .key         (push_key),
       .raw_key     (push_raw_key),
       .clamp       (push_clamp),
@@ -432,6 +484,18 @@ module jf_aft (
       .sp_rb       (rank_sp_rb),
       .sp_rh       (rank_sp_rh),
       .sp_empty    (rank_sp_empty),
+      .base_new_w  (rank_base_new),
+      .base_old_w  (rank_base_old),
+      .base_both   (rank_base_both),
+      .high_new_w  (rank_high_new),
+      .high_old_w  (rank_high_old),
+      .high_both   (rank_high_both),
+      .sp_rb_new   (rank_sp_rb_new),
+      .sp_rb_old   (rank_sp_rb_old),
+      .sp_rb_both  (rank_sp_rb_both),
+      .sp_rh_new   (rank_sp_rh_new),
+      .sp_rh_old   (rank_sp_rh_old),
+      .sp_rh_both  (rank_sp_rh_both),
       .key         (next_key),
       .raw_key     (next_raw_key),
       .clamp       (next_clamp),
@@ -475,11 +539,17 @@ module jf_aft (
   wire [JF_ENTRY_W-1:0] op_entry = insert_push ? push_entry : refill_entry;
   wire [JF_CLAMP_W-1:0] op_clamp = insert_push ? push_clamp : refill_clamp;
 
-  assign tree_op_valid   = pop_offer || push_wait;
-  assign tree_op_kind    = op_kind;
-  assign tree_op_entry   = op_entry;
-  assign tree_op_raw_key = insert_push ? push_raw_key : refill_raw_key;
-  assign tree_op_clamp   = op_clamp;
+  // The tree compares both keys and picks the results late, because
+  // insert_push waits for the look-ahead reads.
+  assign tree_op_valid        = pop_offer || push_wait;
+  assign tree_op_kind         = op_kind;
+  assign tree_op_entry        = op_entry;
+  assign tree_op_clamp        = op_clamp;
+  assign tree_op_push_key     = push_raw_key;
+  assign tree_op_push_clamp   = push_clamp;
+  assign tree_op_refill       = !insert_push;
+  assign tree_op_refill_key   = refill_raw_key;
+  assign tree_op_refill_clamp = refill_clamp;
   assign aft_enter_wkey  = insert_push ? push_wkey_clamped : refill_wkey;
   assign aft_clamp_valid = enter_issue && (op_clamp != JF_CLAMP_NONE);
 

@@ -155,6 +155,18 @@ module jf_pifo_top (
   wire [8*JF_WROUND_W-1:0]        rank_sp_rb;
   wire [8*JF_WROUND_W-1:0]        rank_sp_rh;
   wire [7:0]                      rank_sp_empty;
+  wire [JF_WKEY_W-1:0]                 rank_base_new;
+  wire [JF_WKEY_W-1:0]                 rank_base_old;
+  wire                                 rank_base_both;
+  wire [JF_WKEY_W-1:0]                 rank_high_new;
+  wire [JF_WKEY_W-1:0]                 rank_high_old;
+  wire                                 rank_high_both;
+  wire [8*JF_WROUND_W-1:0]             rank_sp_rb_new;
+  wire [8*JF_WROUND_W-1:0]             rank_sp_rb_old;
+  wire [7:0]                           rank_sp_rb_both;
+  wire [8*JF_WROUND_W-1:0]             rank_sp_rh_new;
+  wire [8*JF_WROUND_W-1:0]             rank_sp_rh_old;
+  wire [7:0]                           rank_sp_rh_both;
   wire                            rank_init_done;
 
   // Tracker
@@ -190,8 +202,12 @@ module jf_pifo_top (
   wire                            tree_op_ready;
   wire [JF_OP_W-1:0]              tree_op_kind;
   wire [JF_ENTRY_W-1:0]           tree_op_entry;
-  wire [JF_KEY_W-1:0]             tree_op_raw_key;
   wire [JF_CLAMP_W-1:0]           tree_op_clamp;
+  wire [JF_KEY_W-1:0]             tree_op_push_key;
+  wire [JF_CLAMP_W-1:0]           tree_op_push_clamp;
+  wire                            tree_op_refill;
+  wire [JF_KEY_W-1:0]             tree_op_refill_key;
+  wire [JF_CLAMP_W-1:0]           tree_op_refill_clamp;
   wire [JF_ENTRY_W-1:0]           tree_pop_entry;
   wire                            tree_first_valid;
   wire [JF_ENTRY_W-1:0]           tree_first_entry;
@@ -354,6 +370,18 @@ module jf_pifo_top (
       .rank_sp_rb       (rank_sp_rb),
       .rank_sp_rh       (rank_sp_rh),
       .rank_sp_empty    (rank_sp_empty),
+      .rank_base_new    (rank_base_new),
+      .rank_base_old    (rank_base_old),
+      .rank_base_both   (rank_base_both),
+      .rank_high_new    (rank_high_new),
+      .rank_high_old    (rank_high_old),
+      .rank_high_both   (rank_high_both),
+      .rank_sp_rb_new   (rank_sp_rb_new),
+      .rank_sp_rb_old   (rank_sp_rb_old),
+      .rank_sp_rb_both  (rank_sp_rb_both),
+      .rank_sp_rh_new   (rank_sp_rh_new),
+      .rank_sp_rh_old   (rank_sp_rh_old),
+      .rank_sp_rh_both  (rank_sp_rh_both),
       .rank_init_done   (rank_init_done)
   );
 
@@ -404,8 +432,12 @@ module jf_pifo_top (
       .tree_op_ready       (tree_op_ready),
       .tree_op_kind        (tree_op_kind),
       .tree_op_entry       (tree_op_entry),
-      .tree_op_raw_key     (tree_op_raw_key),
       .tree_op_clamp       (tree_op_clamp),
+      .tree_op_push_key    (tree_op_push_key),
+      .tree_op_push_clamp  (tree_op_push_clamp),
+      .tree_op_refill      (tree_op_refill),
+      .tree_op_refill_key  (tree_op_refill_key),
+      .tree_op_refill_clamp(tree_op_refill_clamp),
       .tree_pop_entry      (tree_pop_entry),
       .tree_first_valid    (tree_first_valid),
       .tree_first_entry    (tree_first_entry),
@@ -418,6 +450,18 @@ module jf_pifo_top (
       .rank_sp_rb          (rank_sp_rb),
       .rank_sp_rh          (rank_sp_rh),
       .rank_sp_empty       (rank_sp_empty),
+      .rank_base_new       (rank_base_new),
+      .rank_base_old       (rank_base_old),
+      .rank_base_both      (rank_base_both),
+      .rank_high_new       (rank_high_new),
+      .rank_high_old       (rank_high_old),
+      .rank_high_both      (rank_high_both),
+      .rank_sp_rb_new      (rank_sp_rb_new),
+      .rank_sp_rb_old      (rank_sp_rb_old),
+      .rank_sp_rb_both     (rank_sp_rb_both),
+      .rank_sp_rh_new      (rank_sp_rh_new),
+      .rank_sp_rh_old      (rank_sp_rh_old),
+      .rank_sp_rh_both     (rank_sp_rh_both),
       .aft_enter_wkey      (aft_enter_wkey),
       .deq_grant           (deq_grant),
       .aft_pop_valid       (aft_pop_valid),
@@ -444,8 +488,12 @@ module jf_pifo_top (
       .tree_op_ready     (tree_op_ready),
       .tree_op_kind      (tree_op_kind),
       .tree_op_entry     (tree_op_entry),
-      .tree_op_raw_key   (tree_op_raw_key),
       .tree_op_clamp     (tree_op_clamp),
+      .tree_op_push_key  (tree_op_push_key),
+      .tree_op_push_clamp(tree_op_push_clamp),
+      .tree_op_refill    (tree_op_refill),
+      .tree_op_refill_key(tree_op_refill_key),
+      .tree_op_refill_clamp(tree_op_refill_clamp),
       .tree_pop_entry    (tree_pop_entry),
       .tree_first_valid  (tree_first_valid),
       .tree_first_entry  (tree_first_entry),

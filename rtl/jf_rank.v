@@ -34,6 +34,18 @@ module jf_rank (
     rank_sp_rb,
     rank_sp_rh,
     rank_sp_empty,
+    rank_base_new,
+    rank_base_old,
+    rank_base_both,
+    rank_high_new,
+    rank_high_old,
+    rank_high_both,
+    rank_sp_rb_new,
+    rank_sp_rb_old,
+    rank_sp_rb_both,
+    rank_sp_rh_new,
+    rank_sp_rh_old,
+    rank_sp_rh_both,
     rank_init_done
 );
 
@@ -77,6 +89,18 @@ module jf_rank (
   output wire [8*JF_WROUND_W-1:0]        rank_sp_rb;
   output wire [8*JF_WROUND_W-1:0]        rank_sp_rh;
   output wire [7:0]                      rank_sp_empty;
+  output wire [JF_WKEY_W-1:0]         rank_base_new;
+  output wire [JF_WKEY_W-1:0]         rank_base_old;
+  output wire                         rank_base_both;
+  output wire [JF_WKEY_W-1:0]         rank_high_new;
+  output wire [JF_WKEY_W-1:0]         rank_high_old;
+  output wire                         rank_high_both;
+  output wire [8*JF_WROUND_W-1:0]     rank_sp_rb_new;
+  output wire [8*JF_WROUND_W-1:0]     rank_sp_rb_old;
+  output wire [7:0]                   rank_sp_rb_both;
+  output wire [8*JF_WROUND_W-1:0]     rank_sp_rh_new;
+  output wire [8*JF_WROUND_W-1:0]     rank_sp_rh_old;
+  output wire [7:0]                   rank_sp_rh_both;
   output wire                            rank_init_done;
 
   // verilog_format: off
@@ -122,7 +146,19 @@ module jf_rank (
       .high_w           (rank_high_w),
       .sp_rb            (rank_sp_rb),
       .sp_rh            (rank_sp_rh),
-      .sp_empty         (rank_sp_empty)
+      .sp_empty         (rank_sp_empty),
+      .base_new_w       (rank_base_new),
+      .base_old_w       (rank_base_old),
+      .base_both        (rank_base_both),
+      .high_new_w       (rank_high_new),
+      .high_old_w       (rank_high_old),
+      .high_both        (rank_high_both),
+      .sp_rb_new        (rank_sp_rb_new),
+      .sp_rb_old        (rank_sp_rb_old),
+      .sp_rb_both       (rank_sp_rb_both),
+      .sp_rh_new        (rank_sp_rh_new),
+      .sp_rh_old        (rank_sp_rh_old),
+      .sp_rh_both       (rank_sp_rh_both)
   );
 
   // ==========================================================================

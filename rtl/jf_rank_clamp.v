@@ -11,6 +11,18 @@ module jf_rank_clamp (
     sp_rb,
     sp_rh,
     sp_empty,
+    base_new_w,
+    base_old_w,
+    base_both,
+    high_new_w,
+    high_old_w,
+    high_both,
+    sp_rb_new,
+    sp_rb_old,
+    sp_rb_both,
+    sp_rh_new,
+    sp_rh_old,
+    sp_rh_both,
     key,
     raw_key,
     clamp,
@@ -28,30 +40,39 @@ module jf_rank_clamp (
   input  wire [8*JF_WROUND_W-1:0]        sp_rb;
   input  wire [8*JF_WROUND_W-1:0]        sp_rh;
   input  wire [7:0]                      sp_empty;
+  input  wire [JF_WKEY_W-1:0]            base_new_w;
+  input  wire [JF_WKEY_W-1:0]            base_old_w;
+  input  wire                            base_both;
+  input  wire [JF_WKEY_W-1:0]            high_new_w;
+  input  wire [JF_WKEY_W-1:0]            high_old_w;
+  input  wire                            high_both;
+  input  wire [8*JF_WROUND_W-1:0]        sp_rb_new;
+  input  wire [8*JF_WROUND_W-1:0]        sp_rb_old;
+  input  wire [7:0]                      sp_rb_both;
+  input  wire [8*JF_WROUND_W-1:0]        sp_rh_new;
+  input  wire [8*JF_WROUND_W-1:0]        sp_rh_old;
+  input  wire [7:0]                      sp_rh_both;
   output wire [JF_KEY_W-1:0]             key;
   output wire [JF_KEY_W-1:0]             raw_key;
   output wire [JF_CLAMP_W-1:0]           clamp;
   output wire [JF_WKEY_W-1:0]            wkey_clamped;
 
-  // A key is below the window when wkey - (high - span) is negative and above
-  // it when wkey - (base + span) is positive, both taken as signed values.
-  // Both are tested as constant ranges of wkey - high and wkey - base, so one
-  // subtract sits on the wkey path and the bound adds run beside it.
+  // The window registers keep each value as a pair and a flag, the value
+  // being the lower (base) or the higher (high) of the pair when the flag is
+  // set. A key below max(a, b) - span is below a - span or b - span, so the
+  // tests run on both registers in parallel and never wait for the pick. Each
+  // test is the sign of one sum with the span folded into a constant.
+  // A key that is below the window and more than 2^31 - span above its base
+  // would also pass the test above, and the test below takes precedence.
 
   // verilog_format: off
-  localparam [JF_WKEY_W-1:0]   HALF       = {1'b1, {(JF_WKEY_W - 1){1'b0}}};
-  localparam [JF_WKEY_W-1:0]   SPAN       = JF_WINDOW_SPAN;
-  localparam [JF_WKEY_W-1:0]   BELOW_MIN  = HALF - SPAN;
-  localparam [JF_WKEY_W-1:0]   BELOW_MAX  = {JF_WKEY_W{1'b1}} - SPAN;
-  localparam [JF_WKEY_W-1:0]   ABOVE_MIN  = SPAN + 1'b1;
-  localparam [JF_WKEY_W-1:0]   ABOVE_MAX  = HALF + SPAN - 1'b1;
+  localparam [JF_WKEY_W-1:0]   SPAN        = JF_WINDOW_SPAN;
+  localparam [JF_WKEY_W-1:0]   BELOW_ADD   = SPAN + 1'b1;
+  localparam [JF_WKEY_W-1:0]   ABOVE_ADD   = ~SPAN + 1'b1;
 
-  localparam [JF_WROUND_W-1:0] SP_HALF      = {1'b1, {(JF_WROUND_W - 1){1'b0}}};
   localparam [JF_WROUND_W-1:0] SP_SPAN      = JF_SP_WINDOW_SPAN[JF_WROUND_W-1:0];
-  localparam [JF_WROUND_W-1:0] SP_BELOW_MIN = SP_HALF - SP_SPAN;
-  localparam [JF_WROUND_W-1:0] SP_BELOW_MAX = {JF_WROUND_W{1'b1}} - SP_SPAN;
-  localparam [JF_WROUND_W-1:0] SP_ABOVE_MIN = SP_SPAN + 1'b1;
-  localparam [JF_WROUND_W-1:0] SP_ABOVE_MAX = SP_HALF + SP_SPAN - 1'b1;
+  localparam [JF_WROUND_W-1:0] SP_BELOW_ADD = SP_SPAN + 1'b1;
+  localparam [JF_WROUND_W-1:0] SP_ABOVE_ADD = ~SP_SPAN + 1'b1;
   // verilog_format: on
 
   wire sp_mode = (policy == JF_POL_SP);
@@ -60,15 +81,19 @@ module jf_rank_clamp (
   // Global window
   // ==========================================================================
 
+  // wkey - (high - span) and wkey - (base + span + 1)
+  wire [JF_WKEY_W-1:0] below_new_sum = wkey + ~high_new_w + BELOW_ADD;
+  wire [JF_WKEY_W-1:0] below_old_sum = wkey + ~high_old_w + BELOW_ADD;
+  wire [JF_WKEY_W-1:0] above_new_sum = wkey + ~base_new_w + ABOVE_ADD;
+  wire [JF_WKEY_W-1:0] above_old_sum = wkey + ~base_old_w + ABOVE_ADD;
+
+  wire global_below = !tree_empty &&
+       (below_new_sum[JF_WKEY_W-1] || (high_both && below_old_sum[JF_WKEY_W-1]));
+  wire global_above = !tree_empty && !global_below &&
+       (!above_new_sum[JF_WKEY_W-1] || (base_both && !above_old_sum[JF_WKEY_W-1]));
+
   wire [JF_WKEY_W-1:0] window_low = high_w - SPAN;
   wire [JF_WKEY_W-1:0] window_high = base_w + SPAN;
-  wire [JF_WKEY_W-1:0] from_high = wkey - high_w;
-  wire [JF_WKEY_W-1:0] from_base = wkey - base_w;
-
-  wire global_below = !tree_empty && (from_high >= BELOW_MIN) && (from_high <= BELOW_MAX);
-  wire global_above = !tree_empty && !global_below &&
-       (from_base >= ABOVE_MIN) && (from_base <= ABOVE_MAX);
-
   wire [JF_WKEY_W-1:0] global_wkey = global_below ? window_low : global_above ? window_high : wkey;
 
   // ==========================================================================
@@ -79,18 +104,27 @@ module jf_rank_clamp (
   wire [JF_WROUND_W-1:0] sp_round = wkey[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W];
   wire [JF_WROUND_W-1:0] class_base = sp_rb[sp_class*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WROUND_W-1:0] class_high = sp_rh[sp_class*JF_WROUND_W+:JF_WROUND_W];
+  wire [JF_WROUND_W-1:0] class_base_new = sp_rb_new[sp_class*JF_WROUND_W+:JF_WROUND_W];
+  wire [JF_WROUND_W-1:0] class_base_old = sp_rb_old[sp_class*JF_WROUND_W+:JF_WROUND_W];
+  wire [JF_WROUND_W-1:0] class_high_new = sp_rh_new[sp_class*JF_WROUND_W+:JF_WROUND_W];
+  wire [JF_WROUND_W-1:0] class_high_old = sp_rh_old[sp_class*JF_WROUND_W+:JF_WROUND_W];
+  wire class_base_both = sp_rb_both[sp_class];
+  wire class_high_both = sp_rh_both[sp_class];
   wire class_empty = sp_empty[sp_class];
+
+  wire [JF_WROUND_W-1:0] round_below_new = sp_round + ~class_high_new + SP_BELOW_ADD;
+  wire [JF_WROUND_W-1:0] round_below_old = sp_round + ~class_high_old + SP_BELOW_ADD;
+  wire [JF_WROUND_W-1:0] round_above_new = sp_round + ~class_base_new + SP_ABOVE_ADD;
+  wire [JF_WROUND_W-1:0] round_above_old = sp_round + ~class_base_old + SP_ABOVE_ADD;
+
+  wire class_below = !class_empty &&
+       (round_below_new[JF_WROUND_W-1] || (class_high_both && round_below_old[JF_WROUND_W-1]));
+  wire class_above = !class_empty && !class_below &&
+       (!round_above_new[JF_WROUND_W-1] ||
+        (class_base_both && !round_above_old[JF_WROUND_W-1]));
 
   wire [JF_WROUND_W-1:0] round_low = class_high - SP_SPAN;
   wire [JF_WROUND_W-1:0] round_high = class_base + SP_SPAN;
-  wire [JF_WROUND_W-1:0] round_from_high = sp_round - class_high;
-  wire [JF_WROUND_W-1:0] round_from_base = sp_round - class_base;
-
-  wire class_below = !class_empty &&
-       (round_from_high >= SP_BELOW_MIN) && (round_from_high <= SP_BELOW_MAX);
-  wire class_above = !class_empty && !class_below &&
-       (round_from_base >= SP_ABOVE_MIN) && (round_from_base <= SP_ABOVE_MAX);
-
   wire [JF_WROUND_W-1:0] class_round = class_below ? round_low :
                                        class_above ? round_high : sp_round;
 

@@ -19,7 +19,19 @@ module jf_rank_window (
     high_w,
     sp_rb,
     sp_rh,
-    sp_empty
+    sp_empty,
+    base_new_w,
+    base_old_w,
+    base_both,
+    high_new_w,
+    high_old_w,
+    high_both,
+    sp_rb_new,
+    sp_rb_old,
+    sp_rb_both,
+    sp_rh_new,
+    sp_rh_old,
+    sp_rh_both
 );
 
 `include "jf_params.vh"
@@ -42,6 +54,21 @@ module jf_rank_window (
   output wire [8*JF_WROUND_W-1:0]        sp_rb;
   output wire [8*JF_WROUND_W-1:0]        sp_rh;
   output wire [7:0]                      sp_empty;
+
+  // Register pairs behind each window value, for clamp tests that must not
+  // wait for the pick between them
+  output wire [JF_WKEY_W-1:0]            base_new_w;
+  output wire [JF_WKEY_W-1:0]            base_old_w;
+  output wire                            base_both;
+  output wire [JF_WKEY_W-1:0]            high_new_w;
+  output wire [JF_WKEY_W-1:0]            high_old_w;
+  output wire                            high_both;
+  output wire [8*JF_WROUND_W-1:0]        sp_rb_new;
+  output wire [8*JF_WROUND_W-1:0]        sp_rb_old;
+  output wire [7:0]                      sp_rb_both;
+  output wire [8*JF_WROUND_W-1:0]        sp_rh_new;
+  output wire [8*JF_WROUND_W-1:0]        sp_rh_old;
+  output wire [7:0]                      sp_rh_both;
 
   // verilog_format: off
   localparam integer COUNT_W       = $clog2(JF_TREE_ENTRIES + 1);
@@ -85,6 +112,14 @@ module jf_rank_window (
 
   assign base_w = (base_pick && !base_gap[JF_KEY_W-1]) ? base_old : base_new;
   assign high_w = (high_pick && !high_raised) ? high_old : high_new;
+
+  // base_w is the lower and high_w the higher of the pair when both count
+  assign base_new_w = base_new;
+  assign base_old_w = base_old;
+  assign base_both  = base_pick;
+  assign high_new_w = high_new;
+  assign high_old_w = high_old;
+  assign high_both  = high_pick;
 
   // Root unwrap against the base
   wire [JF_KEY_W-1:0] root_delta = root_key - base_w[JF_KEY_W-1:0];
@@ -212,6 +247,13 @@ module jf_rank_window (
       assign sp_rb[k*JF_WROUND_W+:JF_WROUND_W] = round_base[k];
       assign sp_rh[k*JF_WROUND_W+:JF_WROUND_W] = round_high[k];
       assign sp_empty[k] = class_empty;
+
+      assign sp_rb_new[k*JF_WROUND_W+:JF_WROUND_W] = round_base_new[k];
+      assign sp_rb_old[k*JF_WROUND_W+:JF_WROUND_W] = round_base_old[k];
+      assign sp_rb_both[k] = round_base_pick[k];
+      assign sp_rh_new[k*JF_WROUND_W+:JF_WROUND_W] = round_high_new[k];
+      assign sp_rh_old[k*JF_WROUND_W+:JF_WROUND_W] = round_high_old[k];
+      assign sp_rh_both[k] = round_high_pick[k];
     end
   endgenerate
 

@@ -10,8 +10,12 @@ module jf_tree (
     tree_op_ready,
     tree_op_kind,
     tree_op_entry,
-    tree_op_raw_key,
     tree_op_clamp,
+    tree_op_push_key,
+    tree_op_push_clamp,
+    tree_op_refill,
+    tree_op_refill_key,
+    tree_op_refill_clamp,
     tree_pop_entry,
     tree_first_valid,
     tree_first_entry,
@@ -33,8 +37,12 @@ module jf_tree (
   output wire                            tree_op_ready;
   input  wire [JF_OP_W-1:0]              tree_op_kind;
   input  wire [JF_ENTRY_W-1:0]           tree_op_entry;
-  input  wire [JF_KEY_W-1:0]             tree_op_raw_key;
   input  wire [JF_CLAMP_W-1:0]           tree_op_clamp;
+  input  wire [JF_KEY_W-1:0]             tree_op_push_key;
+  input  wire [JF_CLAMP_W-1:0]           tree_op_push_clamp;
+  input  wire                            tree_op_refill;
+  input  wire [JF_KEY_W-1:0]             tree_op_refill_key;
+  input  wire [JF_CLAMP_W-1:0]           tree_op_refill_clamp;
   output wire [JF_ENTRY_W-1:0]           tree_pop_entry;
   output wire                            tree_first_valid;
   output wire [JF_ENTRY_W-1:0]           tree_first_entry;
@@ -146,6 +154,12 @@ module jf_tree (
   wire [FIRST_RAM_NODES*EW-1:0] mirror;
   wire [                EW-1:0] ahead_first;
   wire [                 W-1:0] ahead_first_lt;
+  wire                          ahead_push_lt_first;
+  wire                          ahead_push_same_first;
+  wire                          ahead_refill_lt_first;
+  wire                          ahead_refill_same_first;
+  wire                          ahead_push_x_lt_first;
+  wire                          ahead_refill_x_lt_first;
   wire                          ahead_x_lt_first;
   wire                          ahead_link;
 
@@ -261,33 +275,60 @@ module jf_tree (
 
         // The mirror is stale for a node that the first RAM level is
         // changing now, and the forwarded head with its compares replaces it.
+        wire push_lt_mirror;
+        wire refill_lt_mirror;
+
         assign below_head  = mirror[{head_path, head_child}*EW+:EW];
         assign refill      = ahead_link ? ahead_first : below_head;
         assign refill_lt   = ahead_link ? ahead_first_lt : below_lt;
+        assign x_lt_mirror = tree_op_refill ? refill_lt_mirror : push_lt_mirror;
         assign x_lt_refill = ahead_link ? ahead_x_lt_first : x_lt_mirror;
 
-        jf_tree_cmp u_x_mirror_cmp (
+        jf_tree_cmp u_push_mirror_cmp (
             .sp_mode(sp_mode_q),
-            .a_key  (tree_op_raw_key),
-            .a_clamp(tree_op_clamp),
+            .a_key  (tree_op_push_key),
+            .a_clamp(tree_op_push_clamp),
             .b_key  (below_head[KEY_LSB+:JF_KEY_W]),
-            .a_lt_b (x_lt_mirror)
+            .a_lt_b (push_lt_mirror)
+        );
+
+        jf_tree_cmp u_refill_mirror_cmp (
+            .sp_mode(sp_mode_q),
+            .a_key  (tree_op_refill_key),
+            .a_clamp(tree_op_refill_clamp),
+            .b_key  (below_head[KEY_LSB+:JF_KEY_W]),
+            .a_lt_b (refill_lt_mirror)
         );
       end
 
+      // A POP or REPLACE inserts the waiting push or the refill, known only
+      // late in the cycle, so both are compared along the head path.
+      wire [W-1:0] head_push_lt;
+      wire [W-1:0] head_refill_lt;
+
+      assign head_x_lt = tree_op_refill ? head_refill_lt : head_push_lt;
+
       for (i = 0; i < W; i = i + 1) begin : g_cmp
-        jf_tree_cmp u_head_x_cmp (
+        jf_tree_cmp u_head_push_cmp (
             .sp_mode(sp_mode_q),
-            .a_key  (tree_op_raw_key),
-            .a_clamp(tree_op_clamp),
+            .a_key  (tree_op_push_key),
+            .a_clamp(tree_op_push_clamp),
             .b_key  (head_entries[i*EW+KEY_LSB+:JF_KEY_W]),
-            .a_lt_b (head_x_lt[i])
+            .a_lt_b (head_push_lt[i])
+        );
+
+        jf_tree_cmp u_head_refill_cmp (
+            .sp_mode(sp_mode_q),
+            .a_key  (tree_op_refill_key),
+            .a_clamp(tree_op_refill_clamp),
+            .b_key  (head_entries[i*EW+KEY_LSB+:JF_KEY_W]),
+            .a_lt_b (head_refill_lt[i])
         );
 
         jf_tree_cmp u_push_x_cmp (
             .sp_mode(sp_mode_q),
-            .a_key  (tree_op_raw_key),
-            .a_clamp(tree_op_clamp),
+            .a_key  (tree_op_push_key),
+            .a_clamp(tree_op_push_clamp),
             .b_key  (push_entries[i*EW+KEY_LSB+:JF_KEY_W]),
             .a_lt_b (push_x_lt[i])
         );
@@ -725,15 +766,27 @@ module jf_tree (
       .clamp          (ahead_clamp),
       .row_head       (ahead_row_head),
       .ff_slot_key    (g_ff[FF-1].g_last_keys.head_key),
-      .ff_key         (tree_op_raw_key),
-      .ff_clamp       (tree_op_clamp),
+      .ff_push_key    (tree_op_push_key),
+      .ff_refill_key  (tree_op_refill_key),
       .refill         (ahead_refill),
       .refill_lt      (ahead_refill_lt),
       .entry_lt_refill(ahead_x_lt_refill),
       .first_head     (ahead_first),
       .first_lt       (ahead_first_lt),
-      .ff_lt_first    (ahead_x_lt_first)
+      .ff_push_lt_first    (ahead_push_lt_first),
+      .ff_push_same_first  (ahead_push_same_first),
+      .ff_refill_lt_first  (ahead_refill_lt_first),
+      .ff_refill_same_first(ahead_refill_same_first)
   );
+
+  // Clamp outcome applied after the forwarded-head select, as in jf_tree_cmp
+  assign ahead_push_x_lt_first = ahead_push_same_first ?
+      ((tree_op_push_clamp == JF_CLAMP_LOW) ||
+       ((tree_op_push_clamp != JF_CLAMP_HIGH) && ahead_push_lt_first)) : ahead_push_lt_first;
+  assign ahead_refill_x_lt_first = ahead_refill_same_first ?
+      ((tree_op_refill_clamp == JF_CLAMP_LOW) ||
+       ((tree_op_refill_clamp != JF_CLAMP_HIGH) && ahead_refill_lt_first)) : ahead_refill_lt_first;
+  assign ahead_x_lt_first = tree_op_refill ? ahead_refill_x_lt_first : ahead_push_x_lt_first;
 
   // The first RAM level may be changing the head that the last flip-flop
   // level refills from, in which case its new head is taken instead.

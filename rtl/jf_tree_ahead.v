@@ -16,14 +16,17 @@ module jf_tree_ahead #(
     clamp,
     row_head,
     ff_slot_key,
-    ff_key,
-    ff_clamp,
+    ff_push_key,
+    ff_refill_key,
     refill,
     refill_lt,
     entry_lt_refill,
     first_head,
     first_lt,
-    ff_lt_first
+    ff_push_lt_first,
+    ff_push_same_first,
+    ff_refill_lt_first,
+    ff_refill_same_first
 );
 
   `include "jf_params.vh"
@@ -52,14 +55,17 @@ module jf_tree_ahead #(
   input  wire [LEVELS*JF_CLAMP_W-1:0] clamp;
   input  wire [        LEVELS*EW-1:0] row_head;
   input  wire [       W*JF_KEY_W-1:0] ff_slot_key;
-  input  wire [         JF_KEY_W-1:0] ff_key;
-  input  wire [       JF_CLAMP_W-1:0] ff_clamp;
+  input  wire [         JF_KEY_W-1:0] ff_push_key;
+  input  wire [         JF_KEY_W-1:0] ff_refill_key;
   output reg  [        LEVELS*EW-1:0] refill;
   output reg  [         LEVELS*W-1:0] refill_lt;
   output reg  [           LEVELS-1:0] entry_lt_refill;
   output reg  [               EW-1:0] first_head;
   output reg  [                W-1:0] first_lt;
-  output reg                          ff_lt_first;
+  output reg                          ff_push_lt_first;
+  output reg                          ff_push_same_first;
+  output reg                          ff_refill_lt_first;
+  output reg                          ff_refill_same_first;
   // verilog_format: on
 
   // ==========================================================================
@@ -99,7 +105,10 @@ module jf_tree_ahead #(
   wire [             LEVELS-1:0] entry_lt_head;
   wire [             LEVELS-1:0] entry_lt_next;
   wire [       CANDIDATES*W-1:0] candidate_lt_ff;
-  wire [         CANDIDATES-1:0] ff_lt_candidate;
+  wire [         CANDIDATES-1:0] ff_push_lt_candidate;
+  wire [         CANDIDATES-1:0] ff_refill_lt_candidate;
+  wire [         CANDIDATES-1:0] ff_push_same_candidate;
+  wire [         CANDIDATES-1:0] ff_refill_same_candidate;
 
   generate
     for (l = 0; l < LEVELS; l = l + 1) begin : g_cmp
@@ -147,14 +156,32 @@ module jf_tree_ahead #(
       end
     end
 
-    // The last flip-flop level takes the first RAM level's new head
+    // The last flip-flop level takes the first RAM level's new head. Both
+    // keys the operation may insert are compared unclamped, and the tree
+    // applies the clamp outcome after the select, because the outcome of a
+    // refill key is known late.
     for (c = 0; c < CANDIDATES; c = c + 1) begin : g_ff_cmp
-      jf_tree_cmp u_ff_candidate (
+      wire [JF_CLASS_W-1:0] candidate_class = candidate[c*EW+KEY_LSB+JF_SPKEY_CLASS_LSB+:JF_CLASS_W];
+
+      assign ff_push_same_candidate[c] = !sp_mode ||
+          (ff_push_key[JF_SPKEY_CLASS_LSB+:JF_CLASS_W] == candidate_class);
+      assign ff_refill_same_candidate[c] = !sp_mode ||
+          (ff_refill_key[JF_SPKEY_CLASS_LSB+:JF_CLASS_W] == candidate_class);
+
+      jf_tree_cmp u_ff_push_candidate (
           .sp_mode(sp_mode),
-          .a_key  (ff_key),
-          .a_clamp(ff_clamp),
+          .a_key  (ff_push_key),
+          .a_clamp(JF_CLAMP_NONE),
           .b_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
-          .a_lt_b (ff_lt_candidate[c])
+          .a_lt_b (ff_push_lt_candidate[c])
+      );
+
+      jf_tree_cmp u_ff_refill_candidate (
+          .sp_mode(sp_mode),
+          .a_key  (ff_refill_key),
+          .a_clamp(JF_CLAMP_NONE),
+          .b_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
+          .a_lt_b (ff_refill_lt_candidate[c])
       );
 
       for (s = 0; s < W; s = s + 1) begin : g_slot
@@ -250,7 +277,10 @@ module jf_tree_ahead #(
     refill      = {(LEVELS * EW) {1'b0}};
     first_head  = {EW{1'b0}};
     first_lt    = {W{1'b0}};
-    ff_lt_first = 1'b0;
+    ff_push_lt_first     = 1'b0;
+    ff_push_same_first   = 1'b0;
+    ff_refill_lt_first   = 1'b0;
+    ff_refill_same_first = 1'b0;
     for (cd = 0; cd < CANDIDATES; cd = cd + 1) begin
       for (lv = 0; lv < LEVELS; lv = lv + 1) begin
         if (refill_select[lv*CANDIDATES+cd]) begin
@@ -260,7 +290,10 @@ module jf_tree_ahead #(
       if (head_select[cd]) begin
         first_head  = first_head | candidate[cd*EW+:EW];
         first_lt    = first_lt | candidate_lt_ff[cd*W+:W];
-        ff_lt_first = ff_lt_first | ff_lt_candidate[cd];
+        ff_push_lt_first     = ff_push_lt_first | ff_push_lt_candidate[cd];
+        ff_push_same_first   = ff_push_same_first | ff_push_same_candidate[cd];
+        ff_refill_lt_first   = ff_refill_lt_first | ff_refill_lt_candidate[cd];
+        ff_refill_same_first = ff_refill_same_first | ff_refill_same_candidate[cd];
       end
     end
   end

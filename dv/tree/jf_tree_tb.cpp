@@ -211,8 +211,20 @@ class TreeBench {
     top_->tree_op_valid   = valid;
     top_->tree_op_kind    = valid ? kind : static_cast<int>(random_.below(4));
     top_->tree_op_entry   = puts ? offer->entry.bits() : random_.next() & field_mask(kEntryBits);
-    top_->tree_op_raw_key = puts ? offer->raw_key : static_cast<uint16_t>(random_.next());
     top_->tree_op_clamp   = puts ? offer->clamp : static_cast<int>(random_.below(3));
+
+    // A PUSH compares the push key. A POP or REPLACE compares one of the two
+    // keys, named by tree_op_refill, and the other side carries noise.
+    const bool refill              = kind != kOpPush && random_.chance(0.5);
+    const uint16_t noise_key       = static_cast<uint16_t>(random_.next());
+    const int noise_clamp          = static_cast<int>(random_.below(3));
+    const uint16_t key             = puts ? offer->raw_key : static_cast<uint16_t>(random_.next());
+    const int clamp                = puts ? offer->clamp : static_cast<int>(random_.below(3));
+    top_->tree_op_refill           = refill;
+    top_->tree_op_push_key         = refill ? noise_key : key;
+    top_->tree_op_push_clamp       = refill ? noise_clamp : clamp;
+    top_->tree_op_refill_key       = refill ? key : noise_key;
+    top_->tree_op_refill_clamp     = refill ? clamp : noise_clamp;
     top_->eval();
 
     char text[200];
