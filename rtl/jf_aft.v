@@ -65,16 +65,16 @@ module jf_aft (
     rank_sp_empty,
     rank_base_new,
     rank_base_old,
-    rank_base_both,
+    rank_base_pick_old,
     rank_high_new,
     rank_high_old,
-    rank_high_both,
+    rank_high_pick_old,
     rank_sp_rb_new,
     rank_sp_rb_old,
-    rank_sp_rb_both,
+    rank_sp_rb_pick_old,
     rank_sp_rh_new,
     rank_sp_rh_old,
-    rank_sp_rh_both,
+    rank_sp_rh_pick_old,
     aft_enter_wkey,
     deq_grant,
     aft_pop_valid,
@@ -178,16 +178,16 @@ module jf_aft (
   input  wire [7:0]                      rank_sp_empty;
   input  wire [JF_WKEY_W-1:0]         rank_base_new;
   input  wire [JF_WKEY_W-1:0]         rank_base_old;
-  input  wire                         rank_base_both;
+  input  wire                         rank_base_pick_old;
   input  wire [JF_WKEY_W-1:0]         rank_high_new;
   input  wire [JF_WKEY_W-1:0]         rank_high_old;
-  input  wire                         rank_high_both;
+  input  wire                         rank_high_pick_old;
   input  wire [8*JF_WROUND_W-1:0]     rank_sp_rb_new;
   input  wire [8*JF_WROUND_W-1:0]     rank_sp_rb_old;
-  input  wire [7:0]                   rank_sp_rb_both;
+  input  wire [7:0]                   rank_sp_rb_pick_old;
   input  wire [8*JF_WROUND_W-1:0]     rank_sp_rh_new;
   input  wire [8*JF_WROUND_W-1:0]     rank_sp_rh_old;
-  input  wire [7:0]                   rank_sp_rh_both;
+  input  wire [7:0]                   rank_sp_rh_pick_old;
   output wire [JF_WKEY_W-1:0]            aft_enter_wkey;
 
   // Dequeue handoff
@@ -458,16 +458,16 @@ module jf_aft (
       .sp_empty    (rank_sp_empty),
       .base_new_w  (rank_base_new),
       .base_old_w  (rank_base_old),
-      .base_both   (rank_base_both),
+      .base_pick_old   (rank_base_pick_old),
       .high_new_w  (rank_high_new),
       .high_old_w  (rank_high_old),
-      .high_both   (rank_high_both),
+      .high_pick_old   (rank_high_pick_old),
       .sp_rb_new   (rank_sp_rb_new),
       .sp_rb_old   (rank_sp_rb_old),
-      .sp_rb_both  (rank_sp_rb_both),
+      .sp_rb_pick_old  (rank_sp_rb_pick_old),
       .sp_rh_new   (rank_sp_rh_new),
       .sp_rh_old   (rank_sp_rh_old),
-      .sp_rh_both  (rank_sp_rh_both),
+      .sp_rh_pick_old  (rank_sp_rh_pick_old),
       .key         (push_key),
       .raw_key     (push_raw_key),
       .clamp       (push_clamp),
@@ -486,16 +486,16 @@ module jf_aft (
       .sp_empty    (rank_sp_empty),
       .base_new_w  (rank_base_new),
       .base_old_w  (rank_base_old),
-      .base_both   (rank_base_both),
+      .base_pick_old   (rank_base_pick_old),
       .high_new_w  (rank_high_new),
       .high_old_w  (rank_high_old),
-      .high_both   (rank_high_both),
+      .high_pick_old   (rank_high_pick_old),
       .sp_rb_new   (rank_sp_rb_new),
       .sp_rb_old   (rank_sp_rb_old),
-      .sp_rb_both  (rank_sp_rb_both),
+      .sp_rb_pick_old  (rank_sp_rb_pick_old),
       .sp_rh_new   (rank_sp_rh_new),
       .sp_rh_old   (rank_sp_rh_old),
-      .sp_rh_both  (rank_sp_rh_both),
+      .sp_rh_pick_old  (rank_sp_rh_pick_old),
       .key         (next_key),
       .raw_key     (next_raw_key),
       .clamp       (next_clamp),

@@ -157,16 +157,16 @@ module jf_pifo_top (
   wire [7:0]                      rank_sp_empty;
   wire [JF_WKEY_W-1:0]                 rank_base_new;
   wire [JF_WKEY_W-1:0]                 rank_base_old;
-  wire                                 rank_base_both;
+  wire                                 rank_base_pick_old;
   wire [JF_WKEY_W-1:0]                 rank_high_new;
   wire [JF_WKEY_W-1:0]                 rank_high_old;
-  wire                                 rank_high_both;
+  wire                                 rank_high_pick_old;
   wire [8*JF_WROUND_W-1:0]             rank_sp_rb_new;
   wire [8*JF_WROUND_W-1:0]             rank_sp_rb_old;
-  wire [7:0]                           rank_sp_rb_both;
+  wire [7:0]                           rank_sp_rb_pick_old;
   wire [8*JF_WROUND_W-1:0]             rank_sp_rh_new;
   wire [8*JF_WROUND_W-1:0]             rank_sp_rh_old;
-  wire [7:0]                           rank_sp_rh_both;
+  wire [7:0]                           rank_sp_rh_pick_old;
   wire                            rank_init_done;
 
   // Tracker
@@ -372,16 +372,16 @@ module jf_pifo_top (
       .rank_sp_empty    (rank_sp_empty),
       .rank_base_new    (rank_base_new),
       .rank_base_old    (rank_base_old),
-      .rank_base_both   (rank_base_both),
+      .rank_base_pick_old   (rank_base_pick_old),
       .rank_high_new    (rank_high_new),
       .rank_high_old    (rank_high_old),
-      .rank_high_both   (rank_high_both),
+      .rank_high_pick_old   (rank_high_pick_old),
       .rank_sp_rb_new   (rank_sp_rb_new),
       .rank_sp_rb_old   (rank_sp_rb_old),
-      .rank_sp_rb_both  (rank_sp_rb_both),
+      .rank_sp_rb_pick_old  (rank_sp_rb_pick_old),
       .rank_sp_rh_new   (rank_sp_rh_new),
       .rank_sp_rh_old   (rank_sp_rh_old),
-      .rank_sp_rh_both  (rank_sp_rh_both),
+      .rank_sp_rh_pick_old  (rank_sp_rh_pick_old),
       .rank_init_done   (rank_init_done)
   );
 
@@ -452,16 +452,16 @@ module jf_pifo_top (
       .rank_sp_empty       (rank_sp_empty),
       .rank_base_new       (rank_base_new),
       .rank_base_old       (rank_base_old),
-      .rank_base_both      (rank_base_both),
+      .rank_base_pick_old      (rank_base_pick_old),
       .rank_high_new       (rank_high_new),
       .rank_high_old       (rank_high_old),
-      .rank_high_both      (rank_high_both),
+      .rank_high_pick_old      (rank_high_pick_old),
       .rank_sp_rb_new      (rank_sp_rb_new),
       .rank_sp_rb_old      (rank_sp_rb_old),
-      .rank_sp_rb_both     (rank_sp_rb_both),
+      .rank_sp_rb_pick_old     (rank_sp_rb_pick_old),
       .rank_sp_rh_new      (rank_sp_rh_new),
       .rank_sp_rh_old      (rank_sp_rh_old),
-      .rank_sp_rh_both     (rank_sp_rh_both),
+      .rank_sp_rh_pick_old     (rank_sp_rh_pick_old),
       .aft_enter_wkey      (aft_enter_wkey),
       .deq_grant           (deq_grant),
       .aft_pop_valid       (aft_pop_valid),

@@ -36,16 +36,16 @@ module jf_rank (
     rank_sp_empty,
     rank_base_new,
     rank_base_old,
-    rank_base_both,
+    rank_base_pick_old,
     rank_high_new,
     rank_high_old,
-    rank_high_both,
+    rank_high_pick_old,
     rank_sp_rb_new,
     rank_sp_rb_old,
-    rank_sp_rb_both,
+    rank_sp_rb_pick_old,
     rank_sp_rh_new,
     rank_sp_rh_old,
-    rank_sp_rh_both,
+    rank_sp_rh_pick_old,
     rank_init_done
 );
 
@@ -91,16 +91,16 @@ module jf_rank (
   output wire [7:0]                      rank_sp_empty;
   output wire [JF_WKEY_W-1:0]         rank_base_new;
   output wire [JF_WKEY_W-1:0]         rank_base_old;
-  output wire                         rank_base_both;
+  output wire                         rank_base_pick_old;
   output wire [JF_WKEY_W-1:0]         rank_high_new;
   output wire [JF_WKEY_W-1:0]         rank_high_old;
-  output wire                         rank_high_both;
+  output wire                         rank_high_pick_old;
   output wire [8*JF_WROUND_W-1:0]     rank_sp_rb_new;
   output wire [8*JF_WROUND_W-1:0]     rank_sp_rb_old;
-  output wire [7:0]                   rank_sp_rb_both;
+  output wire [7:0]                   rank_sp_rb_pick_old;
   output wire [8*JF_WROUND_W-1:0]     rank_sp_rh_new;
   output wire [8*JF_WROUND_W-1:0]     rank_sp_rh_old;
-  output wire [7:0]                   rank_sp_rh_both;
+  output wire [7:0]                   rank_sp_rh_pick_old;
   output wire                            rank_init_done;
 
   // verilog_format: off
@@ -149,16 +149,16 @@ module jf_rank (
       .sp_empty         (rank_sp_empty),
       .base_new_w       (rank_base_new),
       .base_old_w       (rank_base_old),
-      .base_both        (rank_base_both),
+      .base_pick_old        (rank_base_pick_old),
       .high_new_w       (rank_high_new),
       .high_old_w       (rank_high_old),
-      .high_both        (rank_high_both),
+      .high_pick_old        (rank_high_pick_old),
       .sp_rb_new        (rank_sp_rb_new),
       .sp_rb_old        (rank_sp_rb_old),
-      .sp_rb_both       (rank_sp_rb_both),
+      .sp_rb_pick_old       (rank_sp_rb_pick_old),
       .sp_rh_new        (rank_sp_rh_new),
       .sp_rh_old        (rank_sp_rh_old),
-      .sp_rh_both       (rank_sp_rh_both)
+      .sp_rh_pick_old       (rank_sp_rh_pick_old)
   );
 
   // ==========================================================================

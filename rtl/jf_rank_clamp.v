@@ -13,16 +13,16 @@ module jf_rank_clamp (
     sp_empty,
     base_new_w,
     base_old_w,
-    base_both,
+    base_pick_old,
     high_new_w,
     high_old_w,
-    high_both,
+    high_pick_old,
     sp_rb_new,
     sp_rb_old,
-    sp_rb_both,
+    sp_rb_pick_old,
     sp_rh_new,
     sp_rh_old,
-    sp_rh_both,
+    sp_rh_pick_old,
     key,
     raw_key,
     clamp,
@@ -42,28 +42,27 @@ module jf_rank_clamp (
   input  wire [7:0]                      sp_empty;
   input  wire [JF_WKEY_W-1:0]            base_new_w;
   input  wire [JF_WKEY_W-1:0]            base_old_w;
-  input  wire                            base_both;
+  input  wire                            base_pick_old;
   input  wire [JF_WKEY_W-1:0]            high_new_w;
   input  wire [JF_WKEY_W-1:0]            high_old_w;
-  input  wire                            high_both;
+  input  wire                            high_pick_old;
   input  wire [8*JF_WROUND_W-1:0]        sp_rb_new;
   input  wire [8*JF_WROUND_W-1:0]        sp_rb_old;
-  input  wire [7:0]                      sp_rb_both;
+  input  wire [7:0]                      sp_rb_pick_old;
   input  wire [8*JF_WROUND_W-1:0]        sp_rh_new;
   input  wire [8*JF_WROUND_W-1:0]        sp_rh_old;
-  input  wire [7:0]                      sp_rh_both;
+  input  wire [7:0]                      sp_rh_pick_old;
   output wire [JF_KEY_W-1:0]             key;
   output wire [JF_KEY_W-1:0]             raw_key;
   output wire [JF_CLAMP_W-1:0]           clamp;
   output wire [JF_WKEY_W-1:0]            wkey_clamped;
 
-  // The window registers keep each value as a pair and a flag, the value
-  // being the lower (base) or the higher (high) of the pair when the flag is
-  // set. A key below max(a, b) - span is below a - span or b - span, so the
-  // tests run on both registers in parallel and never wait for the pick. Each
-  // test is the sign of one sum with the span folded into a constant.
-  // A key that is below the window and more than 2^31 - span above its base
-  // would also pass the test above, and the test below takes precedence.
+  // The window registers keep each value as a pair and a pick between them,
+  // which needs a compare of its own. Each test below runs on both registers
+  // of a pair, as the sign of one sum with the span folded into a constant,
+  // and the pick only selects the sign bit, so it never waits for the picked
+  // value. A key that is below the window and more than 2^31 - span above
+  // its base also passes the test above, and the test below takes precedence.
 
   // verilog_format: off
   localparam [JF_WKEY_W-1:0]   SPAN        = JF_WINDOW_SPAN;
@@ -88,9 +87,9 @@ module jf_rank_clamp (
   wire [JF_WKEY_W-1:0] above_old_sum = wkey + ~base_old_w + ABOVE_ADD;
 
   wire global_below = !tree_empty &&
-       (below_new_sum[JF_WKEY_W-1] || (high_both && below_old_sum[JF_WKEY_W-1]));
+       (high_pick_old ? below_old_sum[JF_WKEY_W-1] : below_new_sum[JF_WKEY_W-1]);
   wire global_above = !tree_empty && !global_below &&
-       (!above_new_sum[JF_WKEY_W-1] || (base_both && !above_old_sum[JF_WKEY_W-1]));
+       !(base_pick_old ? above_old_sum[JF_WKEY_W-1] : above_new_sum[JF_WKEY_W-1]);
 
   wire [JF_WKEY_W-1:0] window_low = high_w - SPAN;
   wire [JF_WKEY_W-1:0] window_high = base_w + SPAN;
@@ -108,8 +107,8 @@ module jf_rank_clamp (
   wire [JF_WROUND_W-1:0] class_base_old = sp_rb_old[sp_class*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WROUND_W-1:0] class_high_new = sp_rh_new[sp_class*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WROUND_W-1:0] class_high_old = sp_rh_old[sp_class*JF_WROUND_W+:JF_WROUND_W];
-  wire class_base_both = sp_rb_both[sp_class];
-  wire class_high_both = sp_rh_both[sp_class];
+  wire class_base_pick_old = sp_rb_pick_old[sp_class];
+  wire class_high_pick_old = sp_rh_pick_old[sp_class];
   wire class_empty = sp_empty[sp_class];
 
   wire [JF_WROUND_W-1:0] round_below_new = sp_round + ~class_high_new + SP_BELOW_ADD;
@@ -118,10 +117,9 @@ module jf_rank_clamp (
   wire [JF_WROUND_W-1:0] round_above_old = sp_round + ~class_base_old + SP_ABOVE_ADD;
 
   wire class_below = !class_empty &&
-       (round_below_new[JF_WROUND_W-1] || (class_high_both && round_below_old[JF_WROUND_W-1]));
+       (class_high_pick_old ? round_below_old[JF_WROUND_W-1] : round_below_new[JF_WROUND_W-1]);
   wire class_above = !class_empty && !class_below &&
-       (!round_above_new[JF_WROUND_W-1] ||
-        (class_base_both && !round_above_old[JF_WROUND_W-1]));
+       !(class_base_pick_old ? round_above_old[JF_WROUND_W-1] : round_above_new[JF_WROUND_W-1]);
 
   wire [JF_WROUND_W-1:0] round_low = class_high - SP_SPAN;
   wire [JF_WROUND_W-1:0] round_high = class_base + SP_SPAN;

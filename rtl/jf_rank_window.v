@@ -22,16 +22,16 @@ module jf_rank_window (
     sp_empty,
     base_new_w,
     base_old_w,
-    base_both,
+    base_pick_old,
     high_new_w,
     high_old_w,
-    high_both,
+    high_pick_old,
     sp_rb_new,
     sp_rb_old,
-    sp_rb_both,
+    sp_rb_pick_old,
     sp_rh_new,
     sp_rh_old,
-    sp_rh_both
+    sp_rh_pick_old
 );
 
 `include "jf_params.vh"
@@ -55,20 +55,20 @@ module jf_rank_window (
   output wire [8*JF_WROUND_W-1:0]        sp_rh;
   output wire [7:0]                      sp_empty;
 
-  // Register pairs behind each window value, for clamp tests that must not
-  // wait for the pick between them
+  // Register pairs behind each window value and the pick between them, for
+  // clamp tests that must not wait for the picked value
   output wire [JF_WKEY_W-1:0]            base_new_w;
   output wire [JF_WKEY_W-1:0]            base_old_w;
-  output wire                            base_both;
+  output wire                            base_pick_old;
   output wire [JF_WKEY_W-1:0]            high_new_w;
   output wire [JF_WKEY_W-1:0]            high_old_w;
-  output wire                            high_both;
+  output wire                            high_pick_old;
   output wire [8*JF_WROUND_W-1:0]        sp_rb_new;
   output wire [8*JF_WROUND_W-1:0]        sp_rb_old;
-  output wire [7:0]                      sp_rb_both;
+  output wire [7:0]                      sp_rb_pick_old;
   output wire [8*JF_WROUND_W-1:0]        sp_rh_new;
   output wire [8*JF_WROUND_W-1:0]        sp_rh_old;
-  output wire [7:0]                      sp_rh_both;
+  output wire [7:0]                      sp_rh_pick_old;
 
   // verilog_format: off
   localparam integer COUNT_W       = $clog2(JF_TREE_ENTRIES + 1);
@@ -113,13 +113,12 @@ module jf_rank_window (
   assign base_w = (base_pick && !base_gap[JF_KEY_W-1]) ? base_old : base_new;
   assign high_w = (high_pick && !high_raised) ? high_old : high_new;
 
-  // base_w is the lower and high_w the higher of the pair when both count
   assign base_new_w = base_new;
   assign base_old_w = base_old;
-  assign base_both  = base_pick;
+  assign base_pick_old  = base_pick && !base_gap[JF_KEY_W-1];
   assign high_new_w = high_new;
   assign high_old_w = high_old;
-  assign high_both  = high_pick;
+  assign high_pick_old  = high_pick && !high_raised;
 
   // Root unwrap against the base
   wire [JF_KEY_W-1:0] root_delta = root_key - base_w[JF_KEY_W-1:0];
@@ -250,10 +249,10 @@ module jf_rank_window (
 
       assign sp_rb_new[k*JF_WROUND_W+:JF_WROUND_W] = round_base_new[k];
       assign sp_rb_old[k*JF_WROUND_W+:JF_WROUND_W] = round_base_old[k];
-      assign sp_rb_both[k] = round_base_pick[k];
+      assign sp_rb_pick_old[k] = round_base_pick[k] && !round_base_gap[JF_ROUND_W-1];
       assign sp_rh_new[k*JF_WROUND_W+:JF_WROUND_W] = round_high_new[k];
       assign sp_rh_old[k*JF_WROUND_W+:JF_WROUND_W] = round_high_old[k];
-      assign sp_rh_both[k] = round_high_pick[k];
+      assign sp_rh_pick_old[k] = round_high_pick[k] && !round_raised;
     end
   endgenerate
 

@@ -117,6 +117,20 @@ module jf_rank_tb (
   // Rank engine and the clamp it feeds
   // ==========================================================================
 
+  // Register pairs behind the window values
+  logic [       JF_WKEY_W-1:0] rank_base_new;
+  logic [       JF_WKEY_W-1:0] rank_base_old;
+  logic                        rank_base_pick_old;
+  logic [       JF_WKEY_W-1:0] rank_high_new;
+  logic [       JF_WKEY_W-1:0] rank_high_old;
+  logic                        rank_high_pick_old;
+  logic [  8*JF_WROUND_W-1:0]  rank_sp_rb_new;
+  logic [  8*JF_WROUND_W-1:0]  rank_sp_rb_old;
+  logic [                 7:0] rank_sp_rb_pick_old;
+  logic [  8*JF_WROUND_W-1:0]  rank_sp_rh_new;
+  logic [  8*JF_WROUND_W-1:0]  rank_sp_rh_old;
+  logic [                 7:0] rank_sp_rh_pick_old;
+
   jf_rank_clamp u_enter_clamp (
       .policy      (regs_policy),
       .wkey        (enter_wkey),
@@ -126,6 +140,18 @@ module jf_rank_tb (
       .sp_rb       (rank_sp_rb),
       .sp_rh       (rank_sp_rh),
       .sp_empty    (rank_sp_empty),
+      .base_new_w  (rank_base_new),
+      .base_old_w  (rank_base_old),
+      .base_pick_old   (rank_base_pick_old),
+      .high_new_w  (rank_high_new),
+      .high_old_w  (rank_high_old),
+      .high_pick_old   (rank_high_pick_old),
+      .sp_rb_new   (rank_sp_rb_new),
+      .sp_rb_old   (rank_sp_rb_old),
+      .sp_rb_pick_old  (rank_sp_rb_pick_old),
+      .sp_rh_new   (rank_sp_rh_new),
+      .sp_rh_old   (rank_sp_rh_old),
+      .sp_rh_pick_old  (rank_sp_rh_pick_old),
       .key         (enter_key),
       .raw_key     (enter_raw_key),
       .clamp       (enter_clamp),
@@ -164,6 +190,18 @@ module jf_rank_tb (
       .rank_sp_rb      (rank_sp_rb),
       .rank_sp_rh      (rank_sp_rh),
       .rank_sp_empty   (rank_sp_empty),
+      .rank_base_new   (rank_base_new),
+      .rank_base_old   (rank_base_old),
+      .rank_base_pick_old  (rank_base_pick_old),
+      .rank_high_new   (rank_high_new),
+      .rank_high_old   (rank_high_old),
+      .rank_high_pick_old  (rank_high_pick_old),
+      .rank_sp_rb_new  (rank_sp_rb_new),
+      .rank_sp_rb_old  (rank_sp_rb_old),
+      .rank_sp_rb_pick_old (rank_sp_rb_pick_old),
+      .rank_sp_rh_new  (rank_sp_rh_new),
+      .rank_sp_rh_old  (rank_sp_rh_old),
+      .rank_sp_rh_pick_old (rank_sp_rh_pick_old),
       .rank_init_done  (rank_init_done)
   );
 
@@ -180,6 +218,19 @@ module jf_rank_tb (
       .sp_rb       (probe_sp_rb),
       .sp_rh       (probe_sp_rh),
       .sp_empty    (probe_sp_empty),
+      // The probe drives resolved windows, so each pair holds the value alone
+      .base_new_w  (probe_base_w),
+      .base_old_w  (probe_base_w),
+      .base_pick_old   (1'b0),
+      .high_new_w  (probe_high_w),
+      .high_old_w  (probe_high_w),
+      .high_pick_old   (1'b0),
+      .sp_rb_new   (probe_sp_rb),
+      .sp_rb_old   (probe_sp_rb),
+      .sp_rb_pick_old  (8'd0),
+      .sp_rh_new   (probe_sp_rh),
+      .sp_rh_old   (probe_sp_rh),
+      .sp_rh_pick_old  (8'd0),
       .key         (probe_key),
       .raw_key     (probe_raw_key),
       .clamp       (probe_clamp),

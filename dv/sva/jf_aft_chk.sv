@@ -42,16 +42,16 @@ module jf_aft_chk (
     rank_sp_empty,
     rank_base_new,
     rank_base_old,
-    rank_base_both,
+    rank_base_pick_old,
     rank_high_new,
     rank_high_old,
-    rank_high_both,
+    rank_high_pick_old,
     rank_sp_rb_new,
     rank_sp_rb_old,
-    rank_sp_rb_both,
+    rank_sp_rb_pick_old,
     rank_sp_rh_new,
     rank_sp_rh_old,
-    rank_sp_rh_both
+    rank_sp_rh_pick_old
 );
 
   `include "jf_params.vh"
@@ -108,16 +108,16 @@ module jf_aft_chk (
   input logic [7:0]                        rank_sp_empty;
   input logic [JF_WKEY_W-1:0]                       rank_base_new;
   input logic [JF_WKEY_W-1:0]                       rank_base_old;
-  input logic                                       rank_base_both;
+  input logic                                       rank_base_pick_old;
   input logic [JF_WKEY_W-1:0]                       rank_high_new;
   input logic [JF_WKEY_W-1:0]                       rank_high_old;
-  input logic                                       rank_high_both;
+  input logic                                       rank_high_pick_old;
   input logic [8*JF_WROUND_W-1:0]                   rank_sp_rb_new;
   input logic [8*JF_WROUND_W-1:0]                   rank_sp_rb_old;
-  input logic [7:0]                                 rank_sp_rb_both;
+  input logic [7:0]                                 rank_sp_rb_pick_old;
   input logic [8*JF_WROUND_W-1:0]                   rank_sp_rh_new;
   input logic [8*JF_WROUND_W-1:0]                   rank_sp_rh_old;
-  input logic [7:0]                                 rank_sp_rh_both;
+  input logic [7:0]                                 rank_sp_rh_pick_old;
   // verilog_format: on
 
   // ==========================================================================
@@ -255,16 +255,16 @@ module jf_aft_chk (
       .sp_empty    (rank_sp_empty),
       .base_new_w  (rank_base_new),
       .base_old_w  (rank_base_old),
-      .base_both   (rank_base_both),
+      .base_pick_old   (rank_base_pick_old),
       .high_new_w  (rank_high_new),
       .high_old_w  (rank_high_old),
-      .high_both   (rank_high_both),
+      .high_pick_old   (rank_high_pick_old),
       .sp_rb_new   (rank_sp_rb_new),
       .sp_rb_old   (rank_sp_rb_old),
-      .sp_rb_both  (rank_sp_rb_both),
+      .sp_rb_pick_old  (rank_sp_rb_pick_old),
       .sp_rh_new   (rank_sp_rh_new),
       .sp_rh_old   (rank_sp_rh_old),
-      .sp_rh_both  (rank_sp_rh_both),
+      .sp_rh_pick_old  (rank_sp_rh_pick_old),
       .key         (srpt_check_key),
       .raw_key     (srpt_check_raw_key),
       .clamp       (srpt_check_clamp),
@@ -320,14 +320,14 @@ bind jf_aft jf_aft_chk u_aft_chk (
     .rank_sp_empty  (rank_sp_empty),
     .rank_base_new  (rank_base_new),
     .rank_base_old  (rank_base_old),
-    .rank_base_both (rank_base_both),
+    .rank_base_pick_old (rank_base_pick_old),
     .rank_high_new  (rank_high_new),
     .rank_high_old  (rank_high_old),
-    .rank_high_both (rank_high_both),
+    .rank_high_pick_old (rank_high_pick_old),
     .rank_sp_rb_new (rank_sp_rb_new),
     .rank_sp_rb_old (rank_sp_rb_old),
-    .rank_sp_rb_both(rank_sp_rb_both),
+    .rank_sp_rb_pick_old(rank_sp_rb_pick_old),
     .rank_sp_rh_new (rank_sp_rh_new),
     .rank_sp_rh_old (rank_sp_rh_old),
-    .rank_sp_rh_both(rank_sp_rh_both)
+    .rank_sp_rh_pick_old(rank_sp_rh_pick_old)
 );
