@@ -51,28 +51,28 @@ module jf_tree_fv #(
   logic          empty;
 
   jf_tree u_tree (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tree_sp_mode     (SP_MODE),
-      .tree_op_valid    (op_valid),
-      .tree_op_ready    (ready),
-      .tree_op_kind     (op_kind),
-      .tree_op_entry    (op_entry),
-      .tree_op_clamp    (op_clamp),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tree_sp_mode        (SP_MODE),
+      .tree_op_valid       (op_valid),
+      .tree_op_ready       (ready),
+      .tree_op_kind        (op_kind),
+      .tree_op_entry       (op_entry),
+      .tree_op_clamp       (op_clamp),
       // Both compare inputs carry the inserted key, so either pick is sound
       .tree_op_push_key    (op_raw_key),
       .tree_op_push_clamp  (op_clamp),
       .tree_op_refill      (op_refill),
       .tree_op_refill_key  (op_raw_key),
       .tree_op_refill_clamp(op_clamp),
-      .tree_pop_entry   (pop_entry),
-      .tree_first_valid (first_valid),
-      .tree_first_entry (first_entry),
-      .tree_first_young (first_young),
-      .tree_second_valid(second_valid),
-      .tree_second_entry(second_entry),
-      .tree_count       (count),
-      .tree_empty       (empty)
+      .tree_pop_entry      (pop_entry),
+      .tree_first_valid    (first_valid),
+      .tree_first_entry    (first_entry),
+      .tree_first_young    (first_young),
+      .tree_second_valid   (second_valid),
+      .tree_second_entry   (second_entry),
+      .tree_count          (count),
+      .tree_empty          (empty)
   );
 
   // ==========================================================================

@@ -448,58 +448,58 @@ module jf_aft (
 
   // Waiting push, from flip-flops only
   jf_rank_clamp u_push_clamp (
-      .policy      (regs_policy),
-      .wkey        (push_wkey),
-      .tree_empty  (tree_empty),
-      .base_w      (rank_base_w),
-      .high_w      (rank_high_w),
-      .sp_rb       (rank_sp_rb),
-      .sp_rh       (rank_sp_rh),
-      .sp_empty    (rank_sp_empty),
-      .base_new_w  (rank_base_new),
-      .base_old_w  (rank_base_old),
-      .base_pick_old   (rank_base_pick_old),
-      .high_new_w  (rank_high_new),
-      .high_old_w  (rank_high_old),
-      .high_pick_old   (rank_high_pick_old),
-      .sp_rb_new   (rank_sp_rb_new),
-      .sp_rb_old   (rank_sp_rb_old),
-      .sp_rb_pick_old  (rank_sp_rb_pick_old),
-      .sp_rh_new   (rank_sp_rh_new),
-      .sp_rh_old   (rank_sp_rh_old),
-      .sp_rh_pick_old  (rank_sp_rh_pick_old),
-      .key         (push_key),
-      .raw_key     (push_raw_key),
-      .clamp       (push_clamp),
-      .wkey_clamped(push_wkey_clamped)
+      .policy        (regs_policy),
+      .wkey          (push_wkey),
+      .tree_empty    (tree_empty),
+      .base_w        (rank_base_w),
+      .high_w        (rank_high_w),
+      .sp_rb         (rank_sp_rb),
+      .sp_rh         (rank_sp_rh),
+      .sp_empty      (rank_sp_empty),
+      .base_new_w    (rank_base_new),
+      .base_old_w    (rank_base_old),
+      .base_pick_old (rank_base_pick_old),
+      .high_new_w    (rank_high_new),
+      .high_old_w    (rank_high_old),
+      .high_pick_old (rank_high_pick_old),
+      .sp_rb_new     (rank_sp_rb_new),
+      .sp_rb_old     (rank_sp_rb_old),
+      .sp_rb_pick_old(rank_sp_rb_pick_old),
+      .sp_rh_new     (rank_sp_rh_new),
+      .sp_rh_old     (rank_sp_rh_old),
+      .sp_rh_pick_old(rank_sp_rh_pick_old),
+      .key           (push_key),
+      .raw_key       (push_raw_key),
+      .clamp         (push_clamp),
+      .wkey_clamped  (push_wkey_clamped)
   );
 
   // Next descriptor, straight from the next-word read
   jf_rank_clamp u_next_clamp (
-      .policy      (regs_policy),
-      .wkey        (next_wkey),
-      .tree_empty  (tree_empty),
-      .base_w      (rank_base_w),
-      .high_w      (rank_high_w),
-      .sp_rb       (rank_sp_rb),
-      .sp_rh       (rank_sp_rh),
-      .sp_empty    (rank_sp_empty),
-      .base_new_w  (rank_base_new),
-      .base_old_w  (rank_base_old),
-      .base_pick_old   (rank_base_pick_old),
-      .high_new_w  (rank_high_new),
-      .high_old_w  (rank_high_old),
-      .high_pick_old   (rank_high_pick_old),
-      .sp_rb_new   (rank_sp_rb_new),
-      .sp_rb_old   (rank_sp_rb_old),
-      .sp_rb_pick_old  (rank_sp_rb_pick_old),
-      .sp_rh_new   (rank_sp_rh_new),
-      .sp_rh_old   (rank_sp_rh_old),
-      .sp_rh_pick_old  (rank_sp_rh_pick_old),
-      .key         (next_key),
-      .raw_key     (next_raw_key),
-      .clamp       (next_clamp),
-      .wkey_clamped(next_wkey_clamped)
+      .policy        (regs_policy),
+      .wkey          (next_wkey),
+      .tree_empty    (tree_empty),
+      .base_w        (rank_base_w),
+      .high_w        (rank_high_w),
+      .sp_rb         (rank_sp_rb),
+      .sp_rh         (rank_sp_rh),
+      .sp_empty      (rank_sp_empty),
+      .base_new_w    (rank_base_new),
+      .base_old_w    (rank_base_old),
+      .base_pick_old (rank_base_pick_old),
+      .high_new_w    (rank_high_new),
+      .high_old_w    (rank_high_old),
+      .high_pick_old (rank_high_pick_old),
+      .sp_rb_new     (rank_sp_rb_new),
+      .sp_rb_old     (rank_sp_rb_old),
+      .sp_rb_pick_old(rank_sp_rb_pick_old),
+      .sp_rh_new     (rank_sp_rh_new),
+      .sp_rh_old     (rank_sp_rh_old),
+      .sp_rh_pick_old(rank_sp_rh_pick_old),
+      .key           (next_key),
+      .raw_key       (next_raw_key),
+      .clamp         (next_clamp),
+      .wkey_clamped  (next_wkey_clamped)
   );
 
   // An SRPT replacement skips the clamp, so that the backlog subtraction and
@@ -550,8 +550,8 @@ module jf_aft (
   assign tree_op_refill       = !insert_push;
   assign tree_op_refill_key   = refill_raw_key;
   assign tree_op_refill_clamp = refill_clamp;
-  assign aft_enter_wkey  = insert_push ? push_wkey_clamped : refill_wkey;
-  assign aft_clamp_valid = enter_issue && (op_clamp != JF_CLAMP_NONE);
+  assign aft_enter_wkey       = insert_push ? push_wkey_clamped : refill_wkey;
+  assign aft_clamp_valid      = enter_issue && (op_clamp != JF_CLAMP_NONE);
 
   // Turn between a waiting push and the pop
   always @(posedge clk or negedge rst_n) begin

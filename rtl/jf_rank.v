@@ -149,16 +149,16 @@ module jf_rank (
       .sp_empty         (rank_sp_empty),
       .base_new_w       (rank_base_new),
       .base_old_w       (rank_base_old),
-      .base_pick_old        (rank_base_pick_old),
+      .base_pick_old    (rank_base_pick_old),
       .high_new_w       (rank_high_new),
       .high_old_w       (rank_high_old),
-      .high_pick_old        (rank_high_pick_old),
+      .high_pick_old    (rank_high_pick_old),
       .sp_rb_new        (rank_sp_rb_new),
       .sp_rb_old        (rank_sp_rb_old),
-      .sp_rb_pick_old       (rank_sp_rb_pick_old),
+      .sp_rb_pick_old   (rank_sp_rb_pick_old),
       .sp_rh_new        (rank_sp_rh_new),
       .sp_rh_old        (rank_sp_rh_old),
-      .sp_rh_pick_old       (rank_sp_rh_pick_old)
+      .sp_rh_pick_old   (rank_sp_rh_pick_old)
   );
 
   // ==========================================================================

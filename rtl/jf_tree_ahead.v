@@ -274,9 +274,9 @@ module jf_tree_ahead #(
     end
 
     // One-hot selects into values and compare results
-    refill      = {(LEVELS * EW) {1'b0}};
-    first_head  = {EW{1'b0}};
-    first_lt    = {W{1'b0}};
+    refill               = {(LEVELS * EW) {1'b0}};
+    first_head           = {EW{1'b0}};
+    first_lt             = {W{1'b0}};
     ff_push_lt_first     = 1'b0;
     ff_push_same_first   = 1'b0;
     ff_refill_lt_first   = 1'b0;
@@ -288,8 +288,8 @@ module jf_tree_ahead #(
         end
       end
       if (head_select[cd]) begin
-        first_head  = first_head | candidate[cd*EW+:EW];
-        first_lt    = first_lt | candidate_lt_ff[cd*W+:W];
+        first_head           = first_head | candidate[cd*EW+:EW];
+        first_lt             = first_lt | candidate_lt_ff[cd*W+:W];
         ff_push_lt_first     = ff_push_lt_first | ff_push_lt_candidate[cd];
         ff_push_same_first   = ff_push_same_first | ff_push_same_candidate[cd];
         ff_refill_lt_first   = ff_refill_lt_first | ff_refill_lt_candidate[cd];
