@@ -570,20 +570,30 @@ The operation interface of ``jf_tree`` carries every tree operation. An
 operation is issued in a cycle in which ``tree_op_valid`` and
 ``tree_op_ready`` are both high.
 
-================= ===== ===========================================================
-Signal            Width Meaning
-================= ===== ===========================================================
-tree_op_valid     1     an operation is offered
-tree_op_ready     1     the tree accepts an operation in this cycle
-tree_op_kind      2     PUSH 1, POP 2, REPLACE 3
-tree_op_entry     47    inserted entry {key 46:31, queue 30:17, generation 16:15, index 14:0}
-tree_op_clamp     2     clamp outcome of the inserted key: none 0, low 1, high 2
-tree_op_raw_key   16    inserted key before the clamp, for the path compare
-tree_pop_entry    47    entry that a POP or REPLACE issued in this cycle takes
-================= ===== ===========================================================
+==================== ===== ========================================================
+Signal               Width Meaning
+==================== ===== ========================================================
+tree_op_valid        1     an operation is offered
+tree_op_ready        1     the tree accepts an operation in this cycle
+tree_op_kind         2     PUSH 1, POP 2, REPLACE 3
+tree_op_entry        47    inserted entry {key 46:31, queue 30:17, generation 16:15,
+                           index 14:0}
+tree_op_clamp        2     clamp outcome of the inserted key: none 0, low 1, high 2
+tree_op_push_key     16    key of the waiting head arrival before the clamp
+tree_op_push_clamp   2     clamp outcome of that key
+tree_op_refill       1     a POP or REPLACE inserts the next descriptor of the popped
+                           queue, not the waiting head arrival
+tree_op_refill_key   16    key of that next descriptor before the clamp
+tree_op_refill_clamp 2     clamp outcome of that key
+tree_pop_entry       47    entry that a POP or REPLACE issued in this cycle takes
+==================== ===== ========================================================
 
-The key in ``tree_op_entry`` is the key after the clamp. The cycle of a POP
-or REPLACE is the pop decision cycle of sections 3.3, 6 and 8.
+The key in ``tree_op_entry`` is the key after the clamp, and ``tree_op_clamp``
+is the outcome of that key. The two raw keys and their outcomes feed the
+compares along the tree's paths, and a PUSH always inserts the waiting head
+arrival. Their values are free when the operation does not insert the entry
+they describe. The cycle of a POP or REPLACE is the pop decision cycle of
+sections 3.3, 6 and 8.
 
 13.2 Per-queue access commits
 -----------------------------

@@ -275,7 +275,6 @@ The other signals are below.
 =================== ====== ==== ===================================================
 Signal              From   W    Meaning
 =================== ====== ==== ===================================================
-tree_op_raw_key     aft    16   key before the clamp, for the path compare
 tree_sp_mode        regs   1    policy is SP (regs_policy decoded at the top)
 tree_first_valid    tree   1    root entry 0 exists
 tree_first_entry    tree   47   root entry 0 (*A*)
@@ -290,6 +289,18 @@ rank_high_w         rank   32
 rank_sp_rb          rank   232  eight 29-bit round bases, class 0 lowest
 rank_sp_rh          rank   232  eight 29-bit round highs
 rank_sp_empty       rank   8    n[k] is zero
+rank_base_new       rank   32   registers behind rank_base_w, which is the lower
+rank_base_old       rank   32   of the two when rank_base_pick_old is set
+rank_base_pick_old  rank   1    rank_base_w is rank_base_old
+rank_high_new       rank   32   the same for rank_high_w, the higher of the two
+rank_high_old       rank   32
+rank_high_pick_old  rank   1
+rank_sp_rb_new      rank   232  the same for every round base and round high
+rank_sp_rb_old      rank   232
+rank_sp_rb_pick_old rank   8
+rank_sp_rh_new      rank   232
+rank_sp_rh_old      rank   232
+rank_sp_rh_pick_old rank   8
 deq_grant           deq    1    a pop may be issued in this cycle
 aft_pop_index       aft    15   with aft_pop_valid and aft_pop_queue
 aft_pop_key         aft    16
@@ -301,6 +312,24 @@ and ``tree_empty``, the final 16-bit key, the raw 16-bit key, the clamp
 outcome and the clamped wide rank. In the compare the tree treats a LOW
 outcome as smaller and a HIGH outcome as larger than every entry (under SP,
 than every entry of the same class).
+
+Each window value is held as a pair of registers and a pick, because the
+clamped rank of an entering entry arrives late and is registered as it is
+(``jf_rank_window``). The clamp tests the key against both registers of the
+pair, each test being the sign of one sum with the span folded into a
+constant (*w* - high + span, and *w* - base - span - 1), and the pick selects
+the sign bit. The pick compare then runs beside the look-ahead read instead
+of ahead of the clamp. The picked values are used only for the clamped rank,
+which goes to registers.
+
+The tracker sends the tree both keys that an operation may insert, the head
+arrival's and the refill's, each with its clamp outcome, and ``tree_op_refill``
+picks between them (interface section 13.1). The tree compares both along the
+head path, so the pick, which waits for the stale and last decision, selects
+finished compare results. The last descriptor is found without a carry chain:
+the enqueue count minus the dequeue count is one exactly when their sum with
+the dequeue count inverted is zero, and a sum is zero exactly when every bit
+of *a* XOR *b* equals *a* OR *b* one place down.
 
 6 Entry accounting
 ==================

@@ -79,10 +79,21 @@ whatever its array holds. Flip-flop state is reset.
 
 Keys are ordered as in the interface specification, section 5.1, and
 ``tree_sp_mode`` is registered once inside the tree, because the policy only
-changes while the tree is empty. The inserted key is compared through
-``tree_op_raw_key``, and ``tree_op_clamp`` overrides the outcome late in the
-cycle: a LOW key sorts ahead of and a HIGH key behind every entry of its
-class. A new entry sorts behind entries with an equal key.
+changes while the tree is empty. The inserted key is compared before the
+clamp, and its clamp outcome overrides the result late in the cycle: a LOW
+key sorts ahead of and a HIGH key behind every entry of its class. A new
+entry sorts behind entries with an equal key.
+
+A PUSH compares ``tree_op_push_key``. A POP or REPLACE may insert the waiting
+head arrival or the refill, and the tracker knows which only late in the
+cycle, so every compare of the inserted key on the head path is made for
+``tree_op_push_key`` and for ``tree_op_refill_key``, each with its own clamp
+outcome, and ``tree_op_refill`` selects the results. The compares of the
+inserted key with the forwarded heads of the first RAM level (section 3.2)
+are made without the clamp. The select passes the raw result and whether the
+chosen head is of the key's class (always true outside SP), and the outcome
+is applied after it, which takes the late outcome of a refill off the select
+chain.
 
 2.2 Node updates
 ----------------
