@@ -438,13 +438,13 @@ module jf_aft (
   // ==========================================================================
 
   wire [JF_KEY_W-1:0] push_key;
-  wire [JF_KEY_W-1:0] push_raw_key;
   wire [JF_CLAMP_W-1:0] push_clamp;
   wire [JF_WKEY_W-1:0] push_wkey_clamped;
   wire [JF_KEY_W-1:0] next_key;
-  wire [JF_KEY_W-1:0] next_raw_key;
   wire [JF_CLAMP_W-1:0] next_clamp;
   wire [JF_WKEY_W-1:0] next_wkey_clamped;
+  wire [JF_KEY_W-1:0] unused_push_raw_key;
+  wire [JF_KEY_W-1:0] unused_next_raw_key;
 
   // Waiting push, from flip-flops only
   jf_rank_clamp u_push_clamp (
@@ -469,7 +469,7 @@ module jf_aft (
       .sp_rh_old     (rank_sp_rh_old),
       .sp_rh_pick_old(rank_sp_rh_pick_old),
       .key           (push_key),
-      .raw_key       (push_raw_key),
+      .raw_key       (unused_push_raw_key),
       .clamp         (push_clamp),
       .wkey_clamped  (push_wkey_clamped)
   );
@@ -497,10 +497,21 @@ module jf_aft (
       .sp_rh_old     (rank_sp_rh_old),
       .sp_rh_pick_old(rank_sp_rh_pick_old),
       .key           (next_key),
-      .raw_key       (next_raw_key),
+      .raw_key       (unused_next_raw_key),
       .clamp         (next_clamp),
       .wkey_clamped  (next_wkey_clamped)
   );
+
+  // Raw keys for the tree's compares, taken from the wide ranks here and not
+  // from the clamp modules, whose outputs share logic with the clamp
+  wire sp_mode = (regs_policy == JF_POL_SP);
+
+  wire [JF_KEY_W-1:0] push_raw_key = sp_mode ?
+      {push_wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W], push_wkey[JF_SPWIDE_ROUND_LSB+:JF_ROUND_W]} :
+      push_wkey[JF_KEY_W-1:0];
+  wire [JF_KEY_W-1:0] next_raw_key = sp_mode ?
+      {next_wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W], next_wkey[JF_SPWIDE_ROUND_LSB+:JF_ROUND_W]} :
+      next_wkey[JF_KEY_W-1:0];
 
   // An SRPT replacement skips the clamp, so that the backlog subtraction and
   // not the clamp compare sits between the look-ahead reads and the tree.
@@ -509,9 +520,17 @@ module jf_aft (
   wire [JF_KEY_W-1:0] srpt_key = {{(JF_KEY_W - SRPT_W) {1'b0}}, backlog_sat};
   wire [JF_WKEY_W-1:0] srpt_wkey = {{(JF_WKEY_W - SRPT_W) {1'b0}}, backlog_sat};
 
+  // The tree compares the unsaturated low bits of the backlog, and a HIGH
+  // order in place of the saturation. The saturated key 32,767 sorts behind
+  // every SRPT key, as HIGH does, and the saturation test, which waits for
+  // the top bits of the sum, then meets the compares after the select.
+  wire [JF_KEY_W-1:0] srpt_raw_key = {{(JF_KEY_W - SRPT_W) {1'b0}}, backlog[SRPT_W-1:0]};
+  wire [JF_CLAMP_W-1:0] srpt_order = backlog_over ? JF_CLAMP_HIGH : JF_CLAMP_NONE;
+
   wire [JF_KEY_W-1:0] refill_key = srpt_mode ? srpt_key : next_key;
-  wire [JF_KEY_W-1:0] refill_raw_key = srpt_mode ? srpt_key : next_raw_key;
+  wire [JF_KEY_W-1:0] refill_raw_key = srpt_mode ? srpt_raw_key : next_raw_key;
   wire [JF_CLAMP_W-1:0] refill_clamp = srpt_mode ? JF_CLAMP_NONE : next_clamp;
+  wire [JF_CLAMP_W-1:0] refill_order = srpt_mode ? srpt_order : next_clamp;
   wire [JF_WKEY_W-1:0] refill_wkey = srpt_mode ? srpt_wkey : next_wkey_clamped;
 
   // ==========================================================================
@@ -549,7 +568,7 @@ module jf_aft (
   assign tree_op_push_clamp   = push_clamp;
   assign tree_op_refill       = !insert_push;
   assign tree_op_refill_key   = refill_raw_key;
-  assign tree_op_refill_clamp = refill_clamp;
+  assign tree_op_refill_clamp = refill_order;
   assign aft_enter_wkey       = insert_push ? push_wkey_clamped : refill_wkey;
   assign aft_clamp_valid      = enter_issue && (op_clamp != JF_CLAMP_NONE);
 

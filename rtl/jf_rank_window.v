@@ -202,6 +202,13 @@ module jf_rank_window (
       wire class_empty = (live_count[k] == {COUNT_W{1'b0}});
       wire class_pick = enter_here && !class_empty;
 
+      // The entering class is known late, so the count only selects between
+      // results computed from the register
+      wire [COUNT_W-1:0] count_up = live_count[k] + 1'b1;
+      wire [COUNT_W-1:0] count_down = live_count[k] - 1'b1;
+      wire [COUNT_W-1:0] count_next = (enter_here == take_here) ? live_count[k] :
+                                      enter_here ? count_up : count_down;
+
       wire [JF_ROUND_W-1:0] round_base_gap = round_base_new[k][JF_ROUND_W-1:0] -
           round_base_old[k][JF_ROUND_W-1:0];
       wire [JF_ROUND_W-1:0] round_high_gap = round_high_new[k][JF_ROUND_W-1:0] -
@@ -223,8 +230,7 @@ module jf_rank_window (
           round_high_pick[k] <= 1'b0;
           live_count[k]      <= {COUNT_W{1'b0}};
         end else begin
-          live_count[k] <= live_count[k] + {{(COUNT_W - 1) {1'b0}}, enter_here} -
-              {{(COUNT_W - 1) {1'b0}}, take_here};
+          live_count[k] <= count_next;
 
           // A pop of the class sets the base, and an entry of a REPLACE of the
           // same class competes with the popped round rather than the old base
