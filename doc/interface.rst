@@ -584,14 +584,17 @@ tree_op_push_clamp   2     clamp outcome of that key
 tree_op_refill       1     a POP or REPLACE inserts the next descriptor of the popped
                            queue, not the waiting head arrival
 tree_op_refill_key   16    key of that next descriptor before the clamp
-tree_op_refill_clamp 2     clamp outcome of that key
+tree_op_refill_clamp 2     clamp outcome of that key, except under SRPT, where it is
+                           high when the backlog exceeds 32,767 and none otherwise
 tree_pop_entry       47    entry that a POP or REPLACE issued in this cycle takes
 ==================== ===== ========================================================
 
 The key in ``tree_op_entry`` is the key after the clamp, and ``tree_op_clamp``
 is the outcome of that key. The two raw keys and their outcomes feed the
 compares along the tree's paths, and a PUSH always inserts the waiting head
-arrival. Their values are free when the operation does not insert the entry
+arrival. Under SRPT the refill key is the backlog before saturation (its low
+15 bits), and the high outcome stands for the saturated key, which sorts
+behind every entry as a high outcome does. Their values are free when the operation does not insert the entry
 they describe. The cycle of a POP or REPLACE is the pop decision cycle of
 sections 3.3, 6 and 8.
 

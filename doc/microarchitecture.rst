@@ -123,6 +123,24 @@ push waits, the push becomes the replacement of a REPLACE and both are served.
 The issue decision does not depend on look-ahead data, so the next candidate
 select is early in the cycle.
 
+Everything that follows the look-ahead data in cycle *t* is kept off the
+carry chains that feed the tree. The work of cycle *t* is listed below, in
+the order in which it ends. The worst paths of the block are given in the
+tree document, section 3.3.
+
+======================================= ==================================================
+Work in cycle *t*                       Feeds
+======================================= ==================================================
+stale (generation compare) and last     ``tree_op_refill``, ``tree_op_kind``, the pick of
+(carry-free zero test)                  the compare results in the tree
+refill raw key (next word, or the low   compares of the refill key along the head path
+bits of the SRPT backlog)
+refill clamp outcome (pair tests of     override of the refill compares, after the
+section 5.5), SRPT saturation           forwarded-head select
+clamped keys, new dequeue state         tree node data, window update, dequeue state,
+                                        head table, decision bus
+======================================= ==================================================
+
 5 Inter-unit signals
 ====================
 

@@ -183,17 +183,38 @@ was not accepted.
 3.3 Critical paths
 ------------------
 
-The paths below were timed with Yosys and OpenSTA on the full build with the
-RAMs on ASAP7 macros, at the slow corner and 2,778 ps with ideal clocks,
-before placement. The worst slack was +276 ps, and the tree took 193,877
-cells and 75,930 um2 with its macros.
+The whole block was synthesized and timed with ``make synth`` (Yosys and
+OpenSTA, full build with the RAMs on ASAP7 macros, slow corner, 2,778 ps,
+ideal clocks, no wires) on the RTL of this revision. The worst setup slack is
++117.6 ps and no path fails. The design takes 424,566 cells and 825,356 um2,
+of which the tree takes 197,710 cells. The worst path ending in each unit is
+listed below.
 
-========== ==========================================================
-Slack (ps) Path
-========== ==========================================================
-+276       level 5 macro read, bypass, forwarding compare and select,
-           update of the last flip-flop level, level 2 node register
-+649       ``tree_op_raw_key`` input (833 ps external delay) to a
-           level 2 node register
-+989       root register to ``tree_pop_entry`` output
-========== ==========================================================
+========== ========== ==========================================================
+Unit       Slack (ps) Worst path ending in the unit
+========== ========== ==========================================================
+jf_tree    +117.6     payload read of the candidate, SRPT backlog of the
+                      refill, forwarded-head compare and select, level 2 node
+                      register
+jf_rank    +193.9     window register, pick and clamped rank of the refill,
+                      SP class live count
+jf_deq     +786.6     ``mac_credit_count`` input, grant register
+jf_regs    +1,087.7   window register, clamp outcome of the refill, clamp
+                      counter event register
+jf_qm      +1,345.2   root register, candidate select, next-word read address
+jf_aft     +1,393.5   dequeue state read, head table write enable
+jf_reclaim +1,433.7   decision bus register, held entry count
+outputs    +1,463.6   response FIFO pointer, ``m_rsp_tdata``
+========== ========== ==========================================================
+
+The paths into the flip-flop levels share one tail. The inserted key is
+compared with the forwarded heads (about 350 ps), the head is selected (about
+350 ps) and the clamp outcome and the push or refill pick are applied, and
+the refill decision and the level 2 node update take about 800 ps. What
+precedes the compare sets the margin. The refill key from the next-word read
+arrives at about 600 ps, and its clamp outcome, which takes a further sum,
+is applied after the select. The SRPT refill key arrives last, at about
+1,200 ps, because its low 15 bits come out of the three-operand backlog sum
+behind the payload read.
+The margin of about a tenth of the period that wires will need is therefore
+not yet reached on these paths.
