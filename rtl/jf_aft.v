@@ -425,10 +425,12 @@ module jf_aft (
       (minus_deq[JF_BACKLOG_W-2:0] & minus_len[JF_BACKLOG_W-2:0]);
   wire len_round_down = ~|head_len[5:0];
 
-  // The two's complement ones enter as the free carry bit and the carry-in
-  wire [JF_BACKLOG_W-1:0] backlog =
-      save_sum + {save_carry, 1'b1} +
-      {{(JF_BACKLOG_W - 1) {1'b0}}, len_round_down};
+  // The two's complement ones enter as the free carry bit and the carry-in.
+  // The carry-in rides on an extra low bit of both operands, so the sum is
+  // one adder and not an adder followed by an increment.
+  wire [JF_BACKLOG_W:0] backlog_carried = {save_sum, 1'b1} + {save_carry, 1'b1, len_round_down};
+  wire [JF_BACKLOG_W-1:0] backlog = backlog_carried[JF_BACKLOG_W:1];
+  wire unused_backlog_bit = backlog_carried[0];
   wire backlog_over = |backlog[JF_BACKLOG_W-1:SRPT_W];
   wire [SRPT_W-1:0] backlog_sat = backlog_over ? JF_SRPT_MAX[SRPT_W-1:0] : backlog[SRPT_W-1:0];
   wire srpt_mode = (regs_policy == JF_POL_SRPT);
