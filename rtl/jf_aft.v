@@ -45,8 +45,12 @@ module jf_aft (
     tree_op_ready,
     tree_op_kind,
     tree_op_entry,
-    tree_op_raw_key,
     tree_op_clamp,
+    tree_op_push_key,
+    tree_op_push_clamp,
+    tree_op_refill,
+    tree_op_refill_key,
+    tree_op_refill_clamp,
     tree_pop_entry,
     tree_first_valid,
     tree_first_entry,
@@ -59,6 +63,18 @@ module jf_aft (
     rank_sp_rb,
     rank_sp_rh,
     rank_sp_empty,
+    rank_base_new,
+    rank_base_old,
+    rank_base_pick_old,
+    rank_high_new,
+    rank_high_old,
+    rank_high_pick_old,
+    rank_sp_rb_new,
+    rank_sp_rb_old,
+    rank_sp_rb_pick_old,
+    rank_sp_rh_new,
+    rank_sp_rh_old,
+    rank_sp_rh_pick_old,
     aft_enter_wkey,
     deq_grant,
     aft_pop_valid,
@@ -137,8 +153,12 @@ module jf_aft (
   input  wire                            tree_op_ready;
   output wire [JF_OP_W-1:0]              tree_op_kind;
   output wire [JF_ENTRY_W-1:0]           tree_op_entry;
-  output wire [JF_KEY_W-1:0]             tree_op_raw_key;
   output wire [JF_CLAMP_W-1:0]           tree_op_clamp;
+  output wire [JF_KEY_W-1:0]             tree_op_push_key;
+  output wire [JF_CLAMP_W-1:0]           tree_op_push_clamp;
+  output wire                            tree_op_refill;
+  output wire [JF_KEY_W-1:0]             tree_op_refill_key;
+  output wire [JF_CLAMP_W-1:0]           tree_op_refill_clamp;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire [JF_ENTRY_W-1:0]           tree_pop_entry;
@@ -156,6 +176,18 @@ module jf_aft (
   input  wire [8*JF_WROUND_W-1:0]        rank_sp_rb;
   input  wire [8*JF_WROUND_W-1:0]        rank_sp_rh;
   input  wire [7:0]                      rank_sp_empty;
+  input  wire [JF_WKEY_W-1:0]         rank_base_new;
+  input  wire [JF_WKEY_W-1:0]         rank_base_old;
+  input  wire                         rank_base_pick_old;
+  input  wire [JF_WKEY_W-1:0]         rank_high_new;
+  input  wire [JF_WKEY_W-1:0]         rank_high_old;
+  input  wire                         rank_high_pick_old;
+  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rb_new;
+  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rb_old;
+  input  wire [7:0]                   rank_sp_rb_pick_old;
+  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rh_new;
+  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rh_old;
+  input  wire [7:0]                   rank_sp_rh_pick_old;
   output wire [JF_WKEY_W-1:0]            aft_enter_wkey;
 
   // Dequeue handoff
@@ -358,8 +390,16 @@ module jf_aft (
   wire [JF_UNITS_W-1:0] head_units =
       {1'b0, head_len[JF_LEN_W-1:6]} + {{(JF_UNITS_W - 1) {1'b0}}, |head_len[5:0]};
 
+  // enq_count - deq_count is one exactly when enq_count + ~deq_count is zero.
+  // A sum is zero when every bit of a ^ b equals the carry that the lower
+  // bits would pass on had their sum been zero, a | b one place down, so no
+  // carry chain follows the reads.
+  wire [JF_COUNT_W-1:0] last_a = enq_count;
+  wire [JF_COUNT_W-1:0] last_b = ~deq_count;
+  wire [JF_COUNT_W-1:0] last_carry = {last_a[JF_COUNT_W-2:0] | last_b[JF_COUNT_W-2:0], 1'b0};
+
   wire stale = (cand_gen != enq_gen) || disable_hit;
-  wire last = (enq_count - deq_count) == ONE_COUNT;
+  wire last = ((last_a ^ last_b) == last_carry);
   wire refill_from_push = stale || last;
 
   // New dequeue state
@@ -385,10 +425,12 @@ module jf_aft (
       (minus_deq[JF_BACKLOG_W-2:0] & minus_len[JF_BACKLOG_W-2:0]);
   wire len_round_down = ~|head_len[5:0];
 
-  // The two's complement ones enter as the free carry bit and the carry-in
-  wire [JF_BACKLOG_W-1:0] backlog =
-      save_sum + {save_carry, 1'b1} +
-      {{(JF_BACKLOG_W - 1) {1'b0}}, len_round_down};
+  // The two's complement ones enter as the free carry bit and the carry-in.
+  // The carry-in rides on an extra low bit of both operands, so the sum is
+  // one adder and not an adder followed by an increment.
+  wire [JF_BACKLOG_W:0] backlog_carried = {save_sum, 1'b1} + {save_carry, 1'b1, len_round_down};
+  wire [JF_BACKLOG_W-1:0] backlog = backlog_carried[JF_BACKLOG_W:1];
+  wire unused_backlog_bit = backlog_carried[0];
   wire backlog_over = |backlog[JF_BACKLOG_W-1:SRPT_W];
   wire [SRPT_W-1:0] backlog_sat = backlog_over ? JF_SRPT_MAX[SRPT_W-1:0] : backlog[SRPT_W-1:0];
   wire srpt_mode = (regs_policy == JF_POL_SRPT);
@@ -398,45 +440,80 @@ module jf_aft (
   // ==========================================================================
 
   wire [JF_KEY_W-1:0] push_key;
-  wire [JF_KEY_W-1:0] push_raw_key;
   wire [JF_CLAMP_W-1:0] push_clamp;
   wire [JF_WKEY_W-1:0] push_wkey_clamped;
   wire [JF_KEY_W-1:0] next_key;
-  wire [JF_KEY_W-1:0] next_raw_key;
   wire [JF_CLAMP_W-1:0] next_clamp;
   wire [JF_WKEY_W-1:0] next_wkey_clamped;
+  wire [JF_KEY_W-1:0] unused_push_raw_key;
+  wire [JF_KEY_W-1:0] unused_next_raw_key;
 
   // Waiting push, from flip-flops only
   jf_rank_clamp u_push_clamp (
-      .policy      (regs_policy),
-      .wkey        (push_wkey),
-      .tree_empty  (tree_empty),
-      .base_w      (rank_base_w),
-      .high_w      (rank_high_w),
-      .sp_rb       (rank_sp_rb),
-      .sp_rh       (rank_sp_rh),
-      .sp_empty    (rank_sp_empty),
-      .key         (push_key),
-      .raw_key     (push_raw_key),
-      .clamp       (push_clamp),
-      .wkey_clamped(push_wkey_clamped)
+      .policy        (regs_policy),
+      .wkey          (push_wkey),
+      .tree_empty    (tree_empty),
+      .base_w        (rank_base_w),
+      .high_w        (rank_high_w),
+      .sp_rb         (rank_sp_rb),
+      .sp_rh         (rank_sp_rh),
+      .sp_empty      (rank_sp_empty),
+      .base_new_w    (rank_base_new),
+      .base_old_w    (rank_base_old),
+      .base_pick_old (rank_base_pick_old),
+      .high_new_w    (rank_high_new),
+      .high_old_w    (rank_high_old),
+      .high_pick_old (rank_high_pick_old),
+      .sp_rb_new     (rank_sp_rb_new),
+      .sp_rb_old     (rank_sp_rb_old),
+      .sp_rb_pick_old(rank_sp_rb_pick_old),
+      .sp_rh_new     (rank_sp_rh_new),
+      .sp_rh_old     (rank_sp_rh_old),
+      .sp_rh_pick_old(rank_sp_rh_pick_old),
+      .key           (push_key),
+      .raw_key       (unused_push_raw_key),
+      .clamp         (push_clamp),
+      .wkey_clamped  (push_wkey_clamped)
   );
 
   // Next descriptor, straight from the next-word read
   jf_rank_clamp u_next_clamp (
-      .policy      (regs_policy),
-      .wkey        (next_wkey),
-      .tree_empty  (tree_empty),
-      .base_w      (rank_base_w),
-      .high_w      (rank_high_w),
-      .sp_rb       (rank_sp_rb),
-      .sp_rh       (rank_sp_rh),
-      .sp_empty    (rank_sp_empty),
-      .key         (next_key),
-      .raw_key     (next_raw_key),
-      .clamp       (next_clamp),
-      .wkey_clamped(next_wkey_clamped)
+      .policy        (regs_policy),
+      .wkey          (next_wkey),
+      .tree_empty    (tree_empty),
+      .base_w        (rank_base_w),
+      .high_w        (rank_high_w),
+      .sp_rb         (rank_sp_rb),
+      .sp_rh         (rank_sp_rh),
+      .sp_empty      (rank_sp_empty),
+      .base_new_w    (rank_base_new),
+      .base_old_w    (rank_base_old),
+      .base_pick_old (rank_base_pick_old),
+      .high_new_w    (rank_high_new),
+      .high_old_w    (rank_high_old),
+      .high_pick_old (rank_high_pick_old),
+      .sp_rb_new     (rank_sp_rb_new),
+      .sp_rb_old     (rank_sp_rb_old),
+      .sp_rb_pick_old(rank_sp_rb_pick_old),
+      .sp_rh_new     (rank_sp_rh_new),
+      .sp_rh_old     (rank_sp_rh_old),
+      .sp_rh_pick_old(rank_sp_rh_pick_old),
+      .key           (next_key),
+      .raw_key       (unused_next_raw_key),
+      .clamp         (next_clamp),
+      .wkey_clamped  (next_wkey_clamped)
   );
+
+  // Raw keys for the tree's compares, taken from the wide ranks here and not
+  // from the clamp modules, whose outputs share logic with the clamp
+  wire sp_mode = (regs_policy == JF_POL_SP);
+
+  wire [JF_KEY_W-1:0] push_raw_key = sp_mode ?
+      {push_wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W], push_wkey[JF_SPWIDE_ROUND_LSB+:JF_ROUND_W]} :
+      push_wkey[JF_KEY_W-1:0];
+  wire [JF_KEY_W-1:0] next_raw_key = sp_mode ?
+      {next_wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W], next_wkey[JF_SPWIDE_ROUND_LSB+:JF_ROUND_W]} :
+      next_wkey[JF_KEY_W-1:0];
 
   // An SRPT replacement skips the clamp, so that the backlog subtraction and
   // not the clamp compare sits between the look-ahead reads and the tree.
@@ -445,9 +522,17 @@ module jf_aft (
   wire [JF_KEY_W-1:0] srpt_key = {{(JF_KEY_W - SRPT_W) {1'b0}}, backlog_sat};
   wire [JF_WKEY_W-1:0] srpt_wkey = {{(JF_WKEY_W - SRPT_W) {1'b0}}, backlog_sat};
 
+  // The tree compares the unsaturated low bits of the backlog, and a HIGH
+  // order in place of the saturation. The saturated key 32,767 sorts behind
+  // every SRPT key, as HIGH does, and the saturation test, which waits for
+  // the top bits of the sum, then meets the compares after the select.
+  wire [JF_KEY_W-1:0] srpt_raw_key = {{(JF_KEY_W - SRPT_W) {1'b0}}, backlog[SRPT_W-1:0]};
+  wire [JF_CLAMP_W-1:0] srpt_order = backlog_over ? JF_CLAMP_HIGH : JF_CLAMP_NONE;
+
   wire [JF_KEY_W-1:0] refill_key = srpt_mode ? srpt_key : next_key;
-  wire [JF_KEY_W-1:0] refill_raw_key = srpt_mode ? srpt_key : next_raw_key;
+  wire [JF_KEY_W-1:0] refill_raw_key = srpt_mode ? srpt_raw_key : next_raw_key;
   wire [JF_CLAMP_W-1:0] refill_clamp = srpt_mode ? JF_CLAMP_NONE : next_clamp;
+  wire [JF_CLAMP_W-1:0] refill_order = srpt_mode ? srpt_order : next_clamp;
   wire [JF_WKEY_W-1:0] refill_wkey = srpt_mode ? srpt_wkey : next_wkey_clamped;
 
   // ==========================================================================
@@ -475,13 +560,19 @@ module jf_aft (
   wire [JF_ENTRY_W-1:0] op_entry = insert_push ? push_entry : refill_entry;
   wire [JF_CLAMP_W-1:0] op_clamp = insert_push ? push_clamp : refill_clamp;
 
-  assign tree_op_valid   = pop_offer || push_wait;
-  assign tree_op_kind    = op_kind;
-  assign tree_op_entry   = op_entry;
-  assign tree_op_raw_key = insert_push ? push_raw_key : refill_raw_key;
-  assign tree_op_clamp   = op_clamp;
-  assign aft_enter_wkey  = insert_push ? push_wkey_clamped : refill_wkey;
-  assign aft_clamp_valid = enter_issue && (op_clamp != JF_CLAMP_NONE);
+  // The tree compares both keys and picks the results late, because
+  // insert_push waits for the look-ahead reads.
+  assign tree_op_valid        = pop_offer || push_wait;
+  assign tree_op_kind         = op_kind;
+  assign tree_op_entry        = op_entry;
+  assign tree_op_clamp        = op_clamp;
+  assign tree_op_push_key     = push_raw_key;
+  assign tree_op_push_clamp   = push_clamp;
+  assign tree_op_refill       = !insert_push;
+  assign tree_op_refill_key   = refill_raw_key;
+  assign tree_op_refill_clamp = refill_order;
+  assign aft_enter_wkey       = insert_push ? push_wkey_clamped : refill_wkey;
+  assign aft_clamp_valid      = enter_issue && (op_clamp != JF_CLAMP_NONE);
 
   // Turn between a waiting push and the pop
   always @(posedge clk or negedge rst_n) begin

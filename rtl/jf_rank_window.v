@@ -19,7 +19,19 @@ module jf_rank_window (
     high_w,
     sp_rb,
     sp_rh,
-    sp_empty
+    sp_empty,
+    base_new_w,
+    base_old_w,
+    base_pick_old,
+    high_new_w,
+    high_old_w,
+    high_pick_old,
+    sp_rb_new,
+    sp_rb_old,
+    sp_rb_pick_old,
+    sp_rh_new,
+    sp_rh_old,
+    sp_rh_pick_old
 );
 
 `include "jf_params.vh"
@@ -42,6 +54,21 @@ module jf_rank_window (
   output wire [8*JF_WROUND_W-1:0]        sp_rb;
   output wire [8*JF_WROUND_W-1:0]        sp_rh;
   output wire [7:0]                      sp_empty;
+
+  // Register pairs behind each window value and the pick between them, for
+  // clamp tests that must not wait for the picked value
+  output wire [JF_WKEY_W-1:0]            base_new_w;
+  output wire [JF_WKEY_W-1:0]            base_old_w;
+  output wire                            base_pick_old;
+  output wire [JF_WKEY_W-1:0]            high_new_w;
+  output wire [JF_WKEY_W-1:0]            high_old_w;
+  output wire                            high_pick_old;
+  output wire [8*JF_WROUND_W-1:0]        sp_rb_new;
+  output wire [8*JF_WROUND_W-1:0]        sp_rb_old;
+  output wire [7:0]                      sp_rb_pick_old;
+  output wire [8*JF_WROUND_W-1:0]        sp_rh_new;
+  output wire [8*JF_WROUND_W-1:0]        sp_rh_old;
+  output wire [7:0]                      sp_rh_pick_old;
 
   // verilog_format: off
   localparam integer COUNT_W       = $clog2(JF_TREE_ENTRIES + 1);
@@ -85,6 +112,13 @@ module jf_rank_window (
 
   assign base_w = (base_pick && !base_gap[JF_KEY_W-1]) ? base_old : base_new;
   assign high_w = (high_pick && !high_raised) ? high_old : high_new;
+
+  assign base_new_w = base_new;
+  assign base_old_w = base_old;
+  assign base_pick_old  = base_pick && !base_gap[JF_KEY_W-1];
+  assign high_new_w = high_new;
+  assign high_old_w = high_old;
+  assign high_pick_old  = high_pick && !high_raised;
 
   // Root unwrap against the base
   wire [JF_KEY_W-1:0] root_delta = root_key - base_w[JF_KEY_W-1:0];
@@ -168,6 +202,13 @@ module jf_rank_window (
       wire class_empty = (live_count[k] == {COUNT_W{1'b0}});
       wire class_pick = enter_here && !class_empty;
 
+      // The entering class is known late, so the count only selects between
+      // results computed from the register
+      wire [COUNT_W-1:0] count_up = live_count[k] + 1'b1;
+      wire [COUNT_W-1:0] count_down = live_count[k] - 1'b1;
+      wire [COUNT_W-1:0] count_next = (enter_here == take_here) ? live_count[k] :
+                                      enter_here ? count_up : count_down;
+
       wire [JF_ROUND_W-1:0] round_base_gap = round_base_new[k][JF_ROUND_W-1:0] -
           round_base_old[k][JF_ROUND_W-1:0];
       wire [JF_ROUND_W-1:0] round_high_gap = round_high_new[k][JF_ROUND_W-1:0] -
@@ -189,8 +230,7 @@ module jf_rank_window (
           round_high_pick[k] <= 1'b0;
           live_count[k]      <= {COUNT_W{1'b0}};
         end else begin
-          live_count[k] <= live_count[k] + {{(COUNT_W - 1) {1'b0}}, enter_here} -
-              {{(COUNT_W - 1) {1'b0}}, take_here};
+          live_count[k] <= count_next;
 
           // A pop of the class sets the base, and an entry of a REPLACE of the
           // same class competes with the popped round rather than the old base
@@ -212,6 +252,13 @@ module jf_rank_window (
       assign sp_rb[k*JF_WROUND_W+:JF_WROUND_W] = round_base[k];
       assign sp_rh[k*JF_WROUND_W+:JF_WROUND_W] = round_high[k];
       assign sp_empty[k] = class_empty;
+
+      assign sp_rb_new[k*JF_WROUND_W+:JF_WROUND_W] = round_base_new[k];
+      assign sp_rb_old[k*JF_WROUND_W+:JF_WROUND_W] = round_base_old[k];
+      assign sp_rb_pick_old[k] = round_base_pick[k] && !round_base_gap[JF_ROUND_W-1];
+      assign sp_rh_new[k*JF_WROUND_W+:JF_WROUND_W] = round_high_new[k];
+      assign sp_rh_old[k*JF_WROUND_W+:JF_WROUND_W] = round_high_old[k];
+      assign sp_rh_pick_old[k] = round_high_pick[k] && !round_raised;
     end
   endgenerate
 

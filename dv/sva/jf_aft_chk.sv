@@ -39,7 +39,19 @@ module jf_aft_chk (
     rank_high_w,
     rank_sp_rb,
     rank_sp_rh,
-    rank_sp_empty
+    rank_sp_empty,
+    rank_base_new,
+    rank_base_old,
+    rank_base_pick_old,
+    rank_high_new,
+    rank_high_old,
+    rank_high_pick_old,
+    rank_sp_rb_new,
+    rank_sp_rb_old,
+    rank_sp_rb_pick_old,
+    rank_sp_rh_new,
+    rank_sp_rh_old,
+    rank_sp_rh_pick_old
 );
 
   `include "jf_params.vh"
@@ -94,6 +106,18 @@ module jf_aft_chk (
   input logic [8*JF_WROUND_W-1:0]          rank_sp_rb;
   input logic [8*JF_WROUND_W-1:0]          rank_sp_rh;
   input logic [7:0]                        rank_sp_empty;
+  input logic [JF_WKEY_W-1:0]                       rank_base_new;
+  input logic [JF_WKEY_W-1:0]                       rank_base_old;
+  input logic                                       rank_base_pick_old;
+  input logic [JF_WKEY_W-1:0]                       rank_high_new;
+  input logic [JF_WKEY_W-1:0]                       rank_high_old;
+  input logic                                       rank_high_pick_old;
+  input logic [8*JF_WROUND_W-1:0]                   rank_sp_rb_new;
+  input logic [8*JF_WROUND_W-1:0]                   rank_sp_rb_old;
+  input logic [7:0]                                 rank_sp_rb_pick_old;
+  input logic [8*JF_WROUND_W-1:0]                   rank_sp_rh_new;
+  input logic [8*JF_WROUND_W-1:0]                   rank_sp_rh_old;
+  input logic [7:0]                                 rank_sp_rh_pick_old;
   // verilog_format: on
 
   // ==========================================================================
@@ -221,18 +245,30 @@ module jf_aft_chk (
   logic [ JF_WKEY_W-1:0] srpt_check_wkey;
 
   jf_rank_clamp u_srpt_clamp (
-      .policy      (regs_policy),
-      .wkey        (srpt_wkey),
-      .tree_empty  (tree_empty),
-      .base_w      (rank_base_w),
-      .high_w      (rank_high_w),
-      .sp_rb       (rank_sp_rb),
-      .sp_rh       (rank_sp_rh),
-      .sp_empty    (rank_sp_empty),
-      .key         (srpt_check_key),
-      .raw_key     (srpt_check_raw_key),
-      .clamp       (srpt_check_clamp),
-      .wkey_clamped(srpt_check_wkey)
+      .policy        (regs_policy),
+      .wkey          (srpt_wkey),
+      .tree_empty    (tree_empty),
+      .base_w        (rank_base_w),
+      .high_w        (rank_high_w),
+      .sp_rb         (rank_sp_rb),
+      .sp_rh         (rank_sp_rh),
+      .sp_empty      (rank_sp_empty),
+      .base_new_w    (rank_base_new),
+      .base_old_w    (rank_base_old),
+      .base_pick_old (rank_base_pick_old),
+      .high_new_w    (rank_high_new),
+      .high_old_w    (rank_high_old),
+      .high_pick_old (rank_high_pick_old),
+      .sp_rb_new     (rank_sp_rb_new),
+      .sp_rb_old     (rank_sp_rb_old),
+      .sp_rb_pick_old(rank_sp_rb_pick_old),
+      .sp_rh_new     (rank_sp_rh_new),
+      .sp_rh_old     (rank_sp_rh_old),
+      .sp_rh_pick_old(rank_sp_rh_pick_old),
+      .key           (srpt_check_key),
+      .raw_key       (srpt_check_raw_key),
+      .clamp         (srpt_check_clamp),
+      .wkey_clamped  (srpt_check_wkey)
   );
 
   a_srpt_needs_no_clamp :
@@ -244,42 +280,54 @@ module jf_aft_chk (
 endmodule
 
 bind jf_aft jf_aft_chk u_aft_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .regs_policy    (regs_policy),
-    .qm_push_valid  (qm_push_valid),
-    .aft_push_afull (aft_push_afull),
-    .push_read      (push_read),
-    .push_wait      (push_wait),
-    .push_level     (push_level),
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .regs_policy        (regs_policy),
+    .qm_push_valid      (qm_push_valid),
+    .aft_push_afull     (aft_push_afull),
+    .push_read          (push_read),
+    .push_wait          (push_wait),
+    .push_level         (push_level),
     // Queue, generation and index sit at the same offsets as in an entry
-    .push_id        (push_head[0+:JF_INDEX_W+JF_GEN_W+JF_QUEUE_AW]),
-    .turn_pop_q     (turn_pop_q),
-    .tree_op_valid  (tree_op_valid),
-    .tree_op_ready  (tree_op_ready),
-    .tree_op_kind   (tree_op_kind),
-    .tree_op_entry  (tree_op_entry),
-    .tree_op_clamp  (tree_op_clamp),
-    .tree_pop_entry (tree_pop_entry),
-    .tree_empty     (tree_empty),
-    .cand_valid_dc  (cand_valid_dc),
-    .cand_entry_dc  (cand_entry_dc),
-    .deq_grant      (deq_grant),
-    .aft_dec_valid  (aft_dec_valid),
-    .aft_dec_stale  (aft_dec_stale),
-    .aft_dec_last   (aft_dec_last),
-    .aft_pop_valid  (aft_pop_valid),
-    .aft_stale_valid(aft_stale_valid),
-    .aft_free_valid (aft_free_valid),
-    .aft_free_index (aft_free_index),
-    .aft_pop_index  (aft_pop_index),
-    .aft_clamp_valid(aft_clamp_valid),
-    .aft_enter_wkey (aft_enter_wkey),
-    .aft_init_done  (aft_init_done),
-    .srpt_wkey      (srpt_wkey),
-    .rank_base_w    (rank_base_w),
-    .rank_high_w    (rank_high_w),
-    .rank_sp_rb     (rank_sp_rb),
-    .rank_sp_rh     (rank_sp_rh),
-    .rank_sp_empty  (rank_sp_empty)
+    .push_id            (push_head[0+:JF_INDEX_W+JF_GEN_W+JF_QUEUE_AW]),
+    .turn_pop_q         (turn_pop_q),
+    .tree_op_valid      (tree_op_valid),
+    .tree_op_ready      (tree_op_ready),
+    .tree_op_kind       (tree_op_kind),
+    .tree_op_entry      (tree_op_entry),
+    .tree_op_clamp      (tree_op_clamp),
+    .tree_pop_entry     (tree_pop_entry),
+    .tree_empty         (tree_empty),
+    .cand_valid_dc      (cand_valid_dc),
+    .cand_entry_dc      (cand_entry_dc),
+    .deq_grant          (deq_grant),
+    .aft_dec_valid      (aft_dec_valid),
+    .aft_dec_stale      (aft_dec_stale),
+    .aft_dec_last       (aft_dec_last),
+    .aft_pop_valid      (aft_pop_valid),
+    .aft_stale_valid    (aft_stale_valid),
+    .aft_free_valid     (aft_free_valid),
+    .aft_free_index     (aft_free_index),
+    .aft_pop_index      (aft_pop_index),
+    .aft_clamp_valid    (aft_clamp_valid),
+    .aft_enter_wkey     (aft_enter_wkey),
+    .aft_init_done      (aft_init_done),
+    .srpt_wkey          (srpt_wkey),
+    .rank_base_w        (rank_base_w),
+    .rank_high_w        (rank_high_w),
+    .rank_sp_rb         (rank_sp_rb),
+    .rank_sp_rh         (rank_sp_rh),
+    .rank_sp_empty      (rank_sp_empty),
+    .rank_base_new      (rank_base_new),
+    .rank_base_old      (rank_base_old),
+    .rank_base_pick_old (rank_base_pick_old),
+    .rank_high_new      (rank_high_new),
+    .rank_high_old      (rank_high_old),
+    .rank_high_pick_old (rank_high_pick_old),
+    .rank_sp_rb_new     (rank_sp_rb_new),
+    .rank_sp_rb_old     (rank_sp_rb_old),
+    .rank_sp_rb_pick_old(rank_sp_rb_pick_old),
+    .rank_sp_rh_new     (rank_sp_rh_new),
+    .rank_sp_rh_old     (rank_sp_rh_old),
+    .rank_sp_rh_pick_old(rank_sp_rh_pick_old)
 );
