@@ -97,12 +97,13 @@ File                                      Content
 ``dv/top/jf_figures.cpp``                 decision rate, latency and fidelity
                                           tests
 ``dv/top/gen_fidelity.py``                generator of the fidelity workload
-``dv/sva/jf_tree_mon.sv``                 tree operation monitor, bound to
-                                          jf_tree
+``dv/sva/jf_tree_mon.sv``                 tree operation and refill-path
+                                          monitor, bound to jf_tree
 ``dv/sva/jf_qm_mon.sv``                   per-queue commit monitor, bound to
                                           jf_qm
 ``dv/tests/cases/fidelity_10q_1000p.txt`` fidelity workload (generated)
-``dv/top/rules.mk``                       builds, test list and figure summary
+``dv/top/rules.mk``                       builds, test list, figure summary and
+                                          fidelity sweep
 ========================================= ======================================
 
 2.1 Builds
@@ -128,7 +129,9 @@ data are offered in either order, and idle buses carry random data. The MAC
 model returns the units of each transferred beat after a random delay, holds
 them all for a while, or drains the wire at 25 bytes per nanosecond and
 returns credits as each packet leaves it. ``time_ns`` advances 2.778 ns per
-cycle from a base that tests place near a wrap of the key. Resets fall at
+cycle from a base that tests place near a wrap of the key. The key window
+tests also move it forward by up to 2^38 ns between two beats, because the
+specification states no limit on its steps. Resets fall at
 random points in traffic, and every port then holds a request from the first
 cycle after ``rst_n`` rises.
 
@@ -223,6 +226,11 @@ Credit debit                    any of zero to two cycles after the pop,
 CNT_POPS and QPOPS              transfers on the dequeue stream in
                                 ``reg_pop_counters``, anything from transfers
                                 to pop decisions elsewhere
+SP round outside both edges     a round both below ``rh[k] - 4095`` and above
+                                ``rb[k] + 4095`` is clamped to the low edge,
+                                as the global window tests the low edge
+                                first. It needs a round about 2^28 away and
+                                is not driven.
 =============================== ===============================================
 
 4 Tests
@@ -264,6 +272,50 @@ corner_all_queues           full   Every queue backlogged with two descriptors
 The push that descends through a node which a replace is refilling cannot be
 seen at the observation interfaces, so it is reached by stimulus and judged by
 the pop order and keys only.
+
+The key window is also driven where it moved in the cycle before a key
+enters, so a clamp that uses the window of the previous cycle, or pairs the
+two registers from different cycles, gives a different key. Each case reads
+CNT_CLAMPS, and each test compares the model's clamp with its own reading of
+the interface specification, section 7.1. A test fails when the block did not
+put the moving insert and the entering key in consecutive cycles, because the
+case then loses its point.
+
+=========================== ====== =============================================
+Test                        Build  Point
+=========================== ====== =============================================
+tr1_window_far_key          small  The tree holds one key, a head arrival
+                                   lowers the base or raises the high edge,
+                                   and a key about 2^31 away enters in the
+                                   next cycle. EDF ranks come from ``time_ns``
+                                   jumps, 235 keys across the far band edges
+                                   and the near edges on three anchors. WFQ
+                                   finish tags of one queue reach 18 keys
+                                   around the far edges as the REPLACE that
+                                   follows the mover's push.
+tr2_window_move_push        small  A head arrival raises the high edge to
+                                   0x8FFF over 0x1000 (or lowers the base to
+                                   0x0800), and the next head arrival enters
+                                   in the next cycle by a PUSH, by the REPLACE
+                                   of a stale pop or by the REPLACE of a pop
+                                   of a last descriptor, with four keys on
+                                   both sides of the moved edge. The credit
+                                   return is swept until the pop falls in
+                                   that cycle.
+tr3_clamp_low_other_bits    small  Under EDF, live keys at 0x7F00 and 0x8100,
+                                   at 0x7F00 and 0xFEFF, and across the 2^31
+                                   and 2^32 wraps of the wide rank, then a key
+                                   far below or far above. A key clamped LOW
+                                   pops first and one clamped HIGH pops last,
+                                   with equal keys in either order.
+=========================== ====== =============================================
+
+The class windows of SP are not driven at rounds 2^28 away. A round of a
+beat is at most one above the largest of ``rb``, ``rh``, the rounds in the
+tree and ``last_round`` of every queue, and all of them start at zero, so a
+round 2^28 away from a class window needs about 2^28 accepted beats. At the
+small build's 50,000 cycles per second that is about 90 minutes of
+simulation, far beyond a test's 300 seconds.
 
 4.2 Design review findings
 --------------------------
@@ -405,24 +457,133 @@ rate_new_queue              full   12,000 beats at full rate, each to a queue
                                    with nothing queued, under each policy
 rate_lone                   full   one queue of 2,000 descriptors under each
                                    policy
-rate_same_path              full   200 single-descriptor queues pushed at
-                                   every 64th push behind larger filler keys,
-                                   so the minima refill from one path
+rate_same_path              full   200 single-descriptor queues pushed at the
+                                   end of every 64 pushes behind larger filler
+                                   keys, so the minima refill from one path.
+                                   Fails below 0.995 pops per cycle and when
+                                   fewer than 9 in 10 pops of the window
+                                   follow the path of the pop before them
 latency_idle                both   one beat at a time on an idle port, 20
                                    beats under each policy
 fidelity_sp                 full   the fidelity workload under SP, counting
                                    pops whose class is above the best class
                                    visible in the tree
-fidelity_edf                full   the fidelity workload under EDF against an
-                                   ideal EDF wire fed with the same arrivals
+fidelity_edf                full   the fidelity workload under EDF against the
+                                   ideal-EDF model of section 6.1, with the
+                                   model variants of section 6.2
 =========================== ====== =============================================
 
 The fidelity workload is ``dv/tests/cases/fidelity_10q_1000p.txt``, written by
 ``dv/top/gen_fidelity.py`` with its default arguments. Its ten queues have
 classes 0 to 7 and EDF budgets of 16 to 200 ticks, and 1,000 packets of 64 to
 1,500 bytes arrive in bursts at 1.43 times the line rate, the load at which
-the ideal EDF misses about 10 percent of deadlines. The MAC model drains
+the ideal-EDF model misses 7.5 percent of deadlines. The MAC model drains
 25 bytes per nanosecond, and CREDIT_LIMIT is 64 units, a 4 KB transmit FIFO.
+``+workload=<file>`` runs either fidelity test on another workload file.
+
+4.7 PIFO tree testbench
+-----------------------
+
+The tree has a testbench of its own in ``dv/tree``, which ``make test`` runs
+as ``tree_full`` and ``tree_small`` with a time-out of 300 seconds each. It
+drives ``jf_tree`` alone and checks its outputs in every cycle against an
+ideal PIFO with the two-cycle visibility rule (``dv/tree/jf_tree_model.h``),
+so the expected pop order comes from that model. Both tree checkers
+(``jf_tree_inv_chk`` and ``jf_tree_chk``) are bound in, with assertions on.
+Each stream starts from a reset and ends with a drain. The streams are
+listed below.
+
+=================== ============================================================
+Stream              Point
+=================== ============================================================
+random              push, pop and replace in segments of random weights and
+                    occupancy caps, one op in every cycle (also under SP)
+random_gaps         the same with idle cycles
+reset               resets under traffic, with a push in the first cycle after
+wrap                keys at the window edges carried across the 2^16 wrap
+fill_*              fills to capacity in several key orders, replaces at
+                    capacity, drains
+near_full           within a few entries of capacity, keys at the minimum
+same_path           pairs of a pop and a push on one path, section 4.7.2
+young               every op meets the entry inserted one cycle before it
+mode_switch         policy changes on a drained tree without a reset
+pop_burst           runs of 5 to 12 pops on a preorder fill, each followed by
+                    as many pushes
+replace             runs of 8 to 40 replaces on a preorder fill
+push_first          a push, then four pops or four replaces on its path
+biased              random push, pop and replace in runs of one to four, all
+                    below the path that the preorder fill walks
+=================== ============================================================
+
+4.7.1 Forwarding chains
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A forwarding chain of depth *d* is a cycle in which a POP or REPLACE at the
+last flip-flop level refills from the first RAM level while that level
+computes the same node (depth 1), and each of the next *d* - 1 RAM levels
+runs a POP or REPLACE that refills from the child which the level below it
+computes in that same cycle. Depth 4 runs from level 6 to level 2 in the
+full build, and the small build has depth 1 only. The deepest level of a
+chain may run any op, so a PUSH that a pop follows down its path ends a
+chain.
+
+Random stimulus rarely builds these chains, because consecutive pops must
+take their minima from one path. The chain streams therefore fill the empty
+tree in preorder: the testbench plans where every push lands by the push
+rule of the tree specification (section 2.2) and gives each slot a key above
+its whole left neighbour subtree and below its own child subtree. Pops then
+walk the tree in preorder, and every new key is above every key in the tree,
+so pushes and replaces follow the holes that the pops leave on the same
+path. Every op is issued in the cycle after the one before, so the pairs
+also meet in the bypasses of the writes in flight.
+
+``jf_tree_chk`` counts each chain by its depth, by the op at the flip-flop
+level and by the op at the deepest level, and counts each bypass of a write
+in flight at every RAM level: node word or child head taken from the write
+stage or from the previous write. The testbench reads the counts through the
+DPI-C function ``jf_tree_cover_count``, prints them per stream and as
+``COVER`` lines at the end, and fails when any of the following is zero:
+
+- a chain of every depth with a POP at the flip-flop level, with a REPLACE
+  there, and ending at a PUSH, over the whole run;
+- the same per stream for its own pattern (POP in pop_burst, REPLACE in
+  replace, PUSH in push_first), and 100 chains of every depth in biased;
+- every bypass at every RAM level that has it.
+
+The chains counted by ``tree_full`` (``make build/results/tree_full.result``)
+at commit 01e24f3 are listed below. The four chain streams took 371,000
+cycles with their fills and drains. The other streams apart from same_path,
+2.47 million cycles of random and corner stimulus, reached depth 3 three
+times and depth 4 never. ``tree_small`` counted 106,943 chains of depth 1 in
+2.15 million cycles.
+
+===== ================ ========== ============== ============== ========
+Depth Levels           POP at     REPLACE at     Ending at      All
+                       level 2    level 2        a PUSH
+===== ================ ========== ============== ============== ========
+1     3 to 2           29,915     16,125         24,230         46,040
+2     4 to 2           23,804     10,947         9,995          34,751
+3     5 to 2           53,969     17,016         8,040          70,985
+4     6 to 2           53,633     29,503         3,130          83,136
+===== ================ ========== ============== ============== ========
+
+Every bypass was reached at least 30,000 times at every RAM level. The run
+took 83 seconds on a loaded 8-core machine (60 seconds without the chain
+streams, 26 seconds before ``jf_tree_chk`` was bound in), and the build about
+2.5 minutes.
+
+4.7.2 Same-path pairs
+~~~~~~~~~~~~~~~~~~~~~
+
+The same_path stream fills the tree in preorder with a gap of keys above the
+leftmost column (one head per level and the leftmost leaf), then runs 4,000
+pairs of a pop and a push of the next key in the gap. Each pop takes the head
+of the column and leaves its hole in the leaf below it, each push follows that
+hole and settles at the bottom of the column, and each pop refills the last
+flip-flop level from the node that the push before it is writing. The stream
+fails when fewer than 9 in 10 pops of the measured pairs meet their push in a
+forwarding chain. The share is printed as ``tree_<build>_same_path_share``
+and the op rate of the pairs as ``tree_<build>_op_rate_same_path``.
 
 5 Cover points
 ==============
@@ -468,6 +629,9 @@ resets, without a test that needs them. One event is never reached:
 an entering round can fall below the class floor only when the class empties
 no sooner than a lower round enters, which no test arranges.
 
+The tree checker counts the forwarding chains and the bypasses of writes in
+flight, which the tree testbench needs (section 4.7.1).
+
 6 Measured figures
 ==================
 
@@ -484,13 +648,24 @@ pops per cycle, 64 backlogged queues       1           1.000     rate_q64
 pops per cycle, 16,384 backlogged queues   1           1.000     corner_all_queues
 pops per cycle, every beat a new queue     0.5         1.000     rate_new_queue
 pops per cycle, lone queue                 1/3         0.500     rate_lone
-pops per cycle, same-path pattern (1)      none        1.000     rate_same_path
+pops per cycle, same-path pattern (1)      1           1.000     rate_same_path
+share of pops on the path of the pop       0.9         1.000     rate_same_path
+before, same-path pattern (1)
 pops per cycle, 8 class-0 queues under     1           1.000     sr5_sp_subtree_rate
-one subtree
+one subtree (1)
+share of pops on the path of the pop       0.9         1.000     sr5_sp_subtree_rate
+before, 8 class-0 queues (1)
+ops per cycle, tree alone, same-path       1           1.000     tree_full
+pairs (2)
+share of pops that meet their push in a    0.9         1.000     tree_full
+forwarding chain, tree alone (2)
 latency on an idle port, cycles            16          11        latency_idle
 largest latency over all top-level tests   none        34,374    every test
 SP priority inversions, fidelity workload  0           0         fidelity_sp
-EDF miss rate above ideal EDF, points      0.5         1.5       fidelity_edf
+EDF miss rate above the ideal-EDF model,   0.5         2.3       fidelity_edf
+points
+EDF miss rate above a work-conserving EDF  none        2.4       fidelity_edf
+wire, points
 longest run of WFQ queue A against B       3           1         sr2_wfq_alternate
 walk of 1,988 entries at 0.999 pops per    none        1,999     dr08_walker_progress
 cycle, cycles
@@ -499,13 +674,156 @@ cycles
 ========================================== =========== ========= =====================
 
 The decision rates hold for each of the five policies, which ``make test``
-prints on separate lines. (1) The same-path stream does not confirm that it
-reached the pattern, and the tree is ready in every cycle, so this figure
-cannot fail. It is kept as a measurement only. A rate of 0.995 or more over the measured window
-counts as one pop per cycle. The EDF figure is 10.8 percent for the block
-against 9.3 percent for the ideal wire, so it misses its target (section 7).
-The largest latency comes from ``corner_all_queues``, where 32,768
-descriptors wait behind a held dequeue stream.
+prints on separate lines. A rate of 0.995 or more over the measured window
+counts as one pop per cycle. (1) Measured at commit faf123b with
+``make build/results/top_rate_same_path_full_s1.result`` and
+``make build/results/top_sr5_sp_subtree_rate_full_s1.result``. A pop follows
+the path of the pop before it when the tree monitor (``jf_tree_mon``) reports
+that both refilled from the same node of the first RAM level, level 3. A pop
+whose refill ends in the flip-flop levels follows no path. Both tests fail
+when fewer than 9 in 10 pops of the measured window follow the path, or when
+the rate is below 0.995, and print the share as a ``same_path_share``
+``METRIC`` line. (2) Measured at commit 01e24f3 by the tree testbench
+(``make build/results/tree_full.result``), section 4.7.2.
+The EDF figures were measured by ``fidelity_edf`` at commit 73503fb, run
+alone through its result target of ``make test``, and are explained in
+section 6.1. The largest latency comes from ``corner_all_queues``, where
+32,768 descriptors wait behind a held dequeue stream.
+
+6.1 EDF fidelity
+----------------
+
+The EDF target is set against the ideal-EDF model. The model takes the place
+of the block in the same harness, and ``fidelity_edf`` runs it as a replay of
+the block's run. Every accepted packet of the workload is logged with its
+acceptance cycle, queue and length, and the log is fed through the MAC model
+class of the harness and the credit rule of the reference model, so the wire,
+the credit strobe, the balance and CREDIT_LIMIT are the same code as in the
+block's run. The model differs from the block in the rules below.
+
+* A packet can be taken from its acceptance cycle on.
+* In every cycle in which the credit rule grants a pop (balance above zero,
+  interface specification, section 4.2), the model takes the packet with the
+  earliest exact deadline among all packets accepted and not yet taken. Ties
+  go to the earlier acceptance. The order within a queue does not restrict it.
+* The packet enters the transmit FIFO and its units are debited in the
+  decision cycle.
+
+The deadline of a packet is ``time_ns`` of its acceptance cycle plus 64 ns
+times the budget of its queue. A packet misses its deadline when the cycle in
+which its last byte leaves the wire starts after the deadline. The block and
+every model are judged against these exact deadlines. The work-conserving EDF
+wire is printed as a second figure. It sends the packet with the earliest
+exact deadline the moment the wire frees, in continuous time, with no
+transmit FIFO and no decision lag.
+
+The figures on the fidelity workload are listed below.
+
+================================ ================= ===========================
+Scheduler                        Missed, percent   Block above it, points
+================================ ================= ===========================
+block                            9.8               none
+ideal-EDF model                  7.5               2.3
+work-conserving EDF wire         7.4               2.4
+================================ ================= ===========================
+
+Against the deadlines of the 64 ns tick keys (``key`` times 64 ns), the
+criterion of the earlier comparison with the wire, the block misses 10.8
+percent and the ideal-EDF model 9.2 percent. The target is missed either way.
+
+6.2 Causes of the EDF gap
+-------------------------
+
+``fidelity_edf`` measures the block's timing in its own run and prints one
+``edf_model_variant`` line for each variant of the model below. A head
+arrival became visible 9 to 10 cycles after its acceptance (9 is used), every
+popped beat was transferred 2 cycles after its pop decision, every debit delay
+from 0 to 2 cycles matched the block's credit checks (2 is used), and no key
+was clamped, so the clamp is not a cause on this workload. Each step adds one
+rule of the block to the step before it.
+
+===== =========================================== ========= ========= =========
+Step  Rule added                                  Workload  Mean 1.43 Mean 1.6
+===== =========================================== ========= ========= =========
+0     ideal-EDF model                             7.5       5.93      29.81
+1     order by 64 ns tick keys, ties to the       8.2       5.98      29.88
+      earlier acceptance
+2     visible 9 cycles after acceptance           9.1       6.33      30.15
+3     one entry per queue, the next one visible   9.1       6.33      30.15
+      1 cycle after the pop
+4     the next one visible 2 cycles after the     8.9       6.37      30.29
+      pop (pops decided while a better head is
+      young)
+5     pop decision to the transmit FIFO 2 cycles  8.9       6.46      30.35
+6     debit 2 cycles after the pop                8.9       6.43      30.31
+7     equal keys to the later acceptance          9.8       6.46      30.30
+block the block itself                            9.8       6.49      30.32
+===== =========================================== ========= ========= =========
+
+The columns give the missed deadlines in percent on the fidelity workload and
+their means over the ten workloads of section 6.3 at each load. Over those
+twenty workloads step 7 comes within 0.03 points of the block on average, so
+the steps account for the gap. Step 7 is a bound of the equal-key rule, which
+the specification leaves free. The block took a later-accepted packet in 146
+of its pops while a visible packet of the same key was accepted earlier, and
+the earlier one in 97 pops where only later ones waited.
+
+The steps on the fidelity workload are one to nine packets each and depend
+on the order in which they are added. Each rule alone, added to
+the ideal-EDF model, moves the miss rate as listed below.
+
+=========================================== ========= ========= =========
+Rule alone                                  Workload  Mean 1.43 Mean 1.6
+=========================================== ========= ========= =========
+64 ns tick keys                             +0.7      +0.05     +0.07
+visible 9 cycles after acceptance           +1.6      +0.43     +0.28
+one entry per queue, refill visible after   0.0       0.00      0.00
+1 cycle
+the same, refill visible after 2 cycles     0.0       +0.02     +0.10
+pop decision to the transmit FIFO 2 cycles  +0.2      +0.09     +0.04
+debit 2 cycles after the pop                0.0       0.00      0.00
+equal keys to the later acceptance, with    -0.4      -0.02     -0.10
+tick keys (against step 1)
+=========================================== ========= ========= =========
+
+On average the visibility latency is the largest cause at both loads. On the
+fidelity workload the tick keys alone cost 0.7 points with ties to the
+earlier acceptance and 0.3 points with ties to the later one, so the
+specification's 64 ns keys leave at most two packets there for every other
+rule of the block.
+
+6.3 Sensitivity
+---------------
+
+``make fidelity-sweep`` generates workloads with ``gen_fidelity.py`` for seeds
+1 to 10 at loads 1.2, 1.3, 1.43 and 1.6 (``FIDELITY_SEEDS`` and
+``FIDELITY_LOADS``), runs ``fidelity_edf`` on each and prints every figure and
+its mean per load. It runs outside continuous integration, in under a minute.
+No workload at 1.2 or 1.3 missed a deadline, under the block or under any
+model. The results at the two higher loads are listed below. Seed 7 at 1.43
+is the fidelity workload.
+
+==== ========================== ==========================
+Seed Load 1.43: block, model,   Load 1.6: block, model,
+     points above               points above
+==== ========================== ==========================
+1    20.1, 19.9, 0.2            36.0, 35.6, 0.4
+2    13.5, 13.1, 0.4            36.4, 35.2, 1.2
+3    0.0, 0.0, 0.0              17.4, 17.2, 0.2
+4    0.0, 0.0, 0.0              18.3, 17.8, 0.5
+5    1.3, 1.0, 0.3              36.1, 35.8, 0.3
+6    3.4, 1.5, 1.9              37.4, 36.9, 0.5
+7    9.8, 7.5, 2.3              33.1, 32.6, 0.5
+8    16.3, 15.9, 0.4            36.1, 36.0, 0.1
+9    0.4, 0.4, 0.0              25.9, 25.1, 0.8
+10   0.1, 0.0, 0.1              26.5, 25.9, 0.6
+mean 6.49, 5.93, 0.56           30.32, 29.81, 0.51
+==== ========================== ==========================
+
+The gap moves between 0.0 and 2.3 points with the seed, and the fidelity
+workload gives the largest gap of the twenty. One packet is 0.1 point, and the
+work-conserving wire stays within 0.1 point of the ideal-EDF model on every
+workload.
 
 7 Failures found
 ================
@@ -527,9 +845,14 @@ sr5_sp_subtree_rate             0.572 pops per cycle with 8 class-0 queues      
 reg_pop_counters                CNT_POPS and QPOPS count pop decisions, not      fixed
                                 beats sent on the dequeue stream (the
                                 specification now counts at the decision)
-fidelity_edf                    miss rate 1.5 points above ideal EDF             known
+fidelity_edf                    miss rate 2.3 points above the ideal-EDF model   known
 corner_push_replace_full        bound assertion ``child_heads_current`` of       fixed
                                 the tree checker failed
+sr5_sp_subtree_rate             0.75 of the pops on the path of the pop          fixed
+                                before: the first hot queue was pushed into
+                                the empty tree and stayed in the root, outside
+                                the subtree (the test now pushes the hot
+                                queues at the end of every 64 pushes)
 =============================== ================================================ ======
 
 8 Limits
@@ -539,13 +862,20 @@ The observation interfaces show tree operations, not tree nodes, so the
 internal hazards of the tree (a push crossing a node that a replace refills,
 the level-3 head mirror) are reached by stimulus and judged by the pop order
 only, together with the bound checkers of the tree. The same-path pattern is
-built from the push order, assuming pushes go to the least occupied subtree,
-and the placement itself is not observed. The fidelity figures come from one
-workload of 1,000 packets, on which one packet is 0.1 point. ``make top-long``
-was run for seeds 4 to 11 only, and passed. Credit returns during
-initialization cannot be seen at the ports, because the balance already sits
-at the limit after reset. Coverage of RTL lines and branches is given in
-section 9.
+built from the push order, and the tree monitor confirms it from the refill
+path of each pop. The forwarding chains are counted by the tree testbench
+alone (section 4.7.1), and the top-level tests do not read the counts. The
+chain streams plan the preorder fill from the push rule of the tree
+specification, so a tree that placed entries otherwise would reach fewer
+chains and fail on the counts, not on the pop order. The fidelity figures
+come from one workload of 1,000 packets, on which one packet is 0.1 point,
+and the EDF gap moves by up to 2.3 points with the workload seed (section
+6.3). The model variants of section 6.2 are reproductions in the mean, not
+cycle for cycle, and the block's debit delay is not observed.
+``make top-long`` was run for seeds 4 to 11 only, and passed. Credit returns
+during initialization cannot be seen at the ports, because the balance
+already sits at the limit after reset. Coverage of RTL lines and branches is
+given in section 9.
 
 9 Code coverage
 ===============
@@ -600,7 +930,7 @@ assignments included. Toggle coverage is not measured. ``jf_pifo_top.v`` and
 9.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` at commit da6e184, on
+The figures below were measured with ``make coverage`` at commit 95ee9f8, on
 which all 51 runs passed, and count the exclusions of section 9.4 out.
 
 ======== ============== ================
@@ -612,18 +942,18 @@ aft      87 of 87       60 of 60
 tree     315 of 315     152 of 152
 deq      49 of 49       20 of 20
 reclaim  89 of 89       32 of 32
-regs     367 of 367     164 of 164
+regs     368 of 368     164 of 164
 lib      32 of 32       24 of 24
-total    1,477 (100%)   709 (100%)
+total    1,478 (100%)   709 (100%)
 ======== ============== ================
 
-With only the macro models left out, the totals are 93.0 percent of 1,588
+With only the macro models left out, the totals are 93.0 percent of 1,589
 lines and 94.3 percent of 752 branches. Every cover point of section 5 was
 reached.
 
 A few points are reached by unit tests only. The register testbench holds a
 per-queue read while a per-queue write takes the port, and the other way
-round (``jf_regs``), which no top-level test does. The rank testbench reaches
+round (``jf_regs_axil``), which no top-level test does. The rank testbench reaches
 the carry of an SP round that wraps below its class base
 (``jf_rank_window``). The tree testbench offers an operation while the tree
 is not ready, which the tracker never does (``jf_tree``). The tiled RAM
@@ -634,8 +964,10 @@ behavioral RAMs.
 --------------
 
 ``dv/coverage/exclusions.txt`` lists the code left out of the figures with a
-reason for each entry, and an entry that matches no point fails the report.
-The entries are summarized below.
+reason for each entry. An entry names a whole file, a function, or one line by
+its text, and a line is found as a mutant row finds it (section 10). An entry
+whose text is found on no line or on more than one line fails the report, and
+so does an entry that matches no point. The entries are summarized below.
 
 ===================== ==========================================================
 Exclusion             Code and reason
@@ -673,14 +1005,24 @@ point, so a hit on one of them shows there.
 test that the table names against it. These are deliberate test bugs, never
 switches in the product. The lines were drawn once with ``shuf`` by
 ``dv/mutants/draw.py``, 15 in control logic and 15 in datapath logic across
-the units, and each fault was picked from a fixed list of operators. A row
-whose line has changed is marked as gone and a new row is drawn for the same
-unit and class. A row is killed when its test fails, including by the
-testbench's cycle watchdog. A build error or a wall-clock time-out is not a
-kill and fails the target, and so does a survivor that is not waived.
+the units, and each fault was picked from a fixed list of operators.
+
+A row finds its line by text, not by number. The line's text, stripped of
+surrounding white space, must equal the row's old text. Where the same text
+stands on several lines, the row also gives the nearest non-blank lines above
+its own, as many as are needed to tell them apart, and these must match too.
+Exactly one line of the named file must match, or the row fails the target
+before any test runs (``run.py --check`` makes only this search). When code
+is moved or renamed, the row's file and text follow it and its fault stays the
+same. A row leaves the run only when its line is gone or its mutant does not
+build, and a new row is then drawn for the same unit and class. A row is
+killed when its test fails, including by the testbench's cycle watchdog. A
+build error or a wall-clock time-out is not a kill and fails the target, and
+so does a survivor that is not waived.
 
 The last run killed 29 of the 30 live rows. Row M05 (the turn bit between
 register operations and rechecks in ``jf_qm``) survives and is waived,
 because a requester that has just been granted does not request in the next
 cycle, so the two sources alternate without the bit and the ports leave their
-order free. The run took about 6 minutes on 4 parallel jobs.
+order free. The run at commit 95ee9f8 took about 22 minutes on 2 parallel
+jobs (``MUTANT_JOBS=2``).

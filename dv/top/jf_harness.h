@@ -97,6 +97,27 @@ struct Departure {
   uint64_t done_cycle;
 };
 
+MacPacket mac_packet(uint32_t queue, uint32_t handle, uint32_t length, uint64_t accept_cycle);
+
+// Transmit FIFO and wire of the MAC model. The fidelity test replays its
+// reference schedulers through this same class.
+class MacWire {
+public:
+  void clear();
+  void push(const MacPacket &packet) { line_.push_back(packet); }
+  bool idle() const { return line_.empty(); }
+
+  // Drains one cycle and returns the units of the packets that left
+  uint32_t drain(double bytes_per_cycle, uint64_t cycle, std::vector<Departure> *departures);
+
+private:
+  std::deque<MacPacket> line_;
+  double budget_ = 0;
+};
+
+// Credit strobe of one cycle, at most 255 units taken from the pool
+uint32_t mac_credit_strobe(uint64_t &pool);
+
 // ============================================================================
 // Harness
 // ============================================================================
@@ -152,6 +173,20 @@ public:
   void metric(const std::string &line);
   void require_cover(const std::string &name, uint64_t minimum = 1);
 
+  // Refill paths of the tree's POP and REPLACE ops, from the tree monitor. A
+  // pop follows the same path when it refills from the node of the first RAM
+  // level that the previous pop refilled from.
+  struct TreePath {
+    uint64_t pops = 0;
+    uint64_t same = 0;
+    int      last = -1;
+    void pop(int node) {
+      pops++;
+      if (node >= 0 && node == last) same++;
+      last = node;
+    }
+  } tree_path;
+
   Checker checker;
   Model &model() { return checker.model(); }
   Knobs knobs;
@@ -170,6 +205,7 @@ public:
   Vjf_pifo_top *dut() { return top_; }
   bool enq_fired_now = false;
   uint64_t cycles_arg = 0;
+  std::string workload_arg;
 
 private:
   struct Sample {
@@ -226,8 +262,7 @@ private:
 
   // MAC model
   std::deque<std::pair<uint64_t, uint32_t>> mac_due_;
-  std::deque<MacPacket> mac_line_;
-  double mac_budget_ = 0;
+  MacWire mac_wire_;
   uint64_t mac_pool_ = 0;
   uint32_t mac_count_now_ = 0;
 
