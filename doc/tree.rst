@@ -18,8 +18,9 @@ The modules of the tree are listed below.
 ================== ==========================================================
 Module             Content
 ================== ==========================================================
-``jf_tree``        flip-flop levels, op decode, young entry, outputs, the
-                   mirror of level 3 heads
+``jf_tree``        op decode, young entry, outputs, the mirror of level 3
+                   heads, the RAM levels and their forwarding
+``jf_tree_ff``     flip-flop levels and the issue to the first RAM level
 ``jf_tree_level``  one RAM level: node array, head array, read and write
                    stages, bypass, node update
 ``jf_tree_ahead``  forwarding of heads that a RAM level computes in the cycle

@@ -974,9 +974,9 @@ Exclusion             Code and reason
 ===================== ==========================================================
 macro models          ``rtl/lib/asap7/*.v``, simulation models of the ASAP7
                       macros, which layout replaces with the macros
-constant functions    functions of the RAM wrappers, ``jf_tree`` and
-                      ``jf_tree_level`` that are evaluated only while
-                      parameters are elaborated
+constant functions    functions of the RAM wrappers, ``jf_tree``,
+                      ``jf_tree_ff`` and ``jf_tree_level`` that are evaluated
+                      only while parameters are elaborated
 status default        the empty ``default`` of the status counters in
                       ``jf_regs``, because the queue manager drives only the
                       five response codes

@@ -155,9 +155,9 @@ module jf_pifo_fv #(
   jf_tree_fv_shape #(
       .SP_MODE(1'b0)
   ) u_shape (
-      .root      (u_dut.u_tree.g_ff[0].g_node[0].node_q),
-      .mid0      (u_dut.u_tree.g_ff[1].g_node[0].node_q),
-      .mid1      (u_dut.u_tree.g_ff[1].g_node[1].node_q),
+      .root      (u_dut.u_tree.u_ff.g_ff[0].g_node[0].node_q),
+      .mid0      (u_dut.u_tree.u_ff.g_ff[1].g_node[0].node_q),
+      .mid1      (u_dut.u_tree.u_ff.g_ff[1].g_node[1].node_q),
       .wr_valid  (u_dut.u_tree.g_ram[0].u_level.wr_valid),
       .wr_node   (u_dut.u_tree.g_ram[0].u_level.wr_node),
       .wr_data   (u_dut.u_tree.g_ram[0].u_level.wr_data),

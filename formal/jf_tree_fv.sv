@@ -325,9 +325,9 @@ module jf_tree_fv #(
   jf_tree_fv_shape #(
       .SP_MODE(SP_MODE)
   ) u_shape (
-      .root      (u_tree.g_ff[0].g_node[0].node_q),
-      .mid0      (u_tree.g_ff[1].g_node[0].node_q),
-      .mid1      (u_tree.g_ff[1].g_node[1].node_q),
+      .root      (u_tree.u_ff.g_ff[0].g_node[0].node_q),
+      .mid0      (u_tree.u_ff.g_ff[1].g_node[0].node_q),
+      .mid1      (u_tree.u_ff.g_ff[1].g_node[1].node_q),
       .wr_valid  (u_tree.g_ram[0].u_level.wr_valid),
       .wr_node   (u_tree.g_ram[0].u_level.wr_node),
       .wr_data   (u_tree.g_ram[0].u_level.wr_data),
@@ -409,7 +409,7 @@ module jf_tree_fv #(
   reach_five_entries :
   cover property (@(posedge clk) disable iff (!rst_n) count == 16'd5);
   reach_middle_level :
-  cover property (@(posedge clk) disable iff (!rst_n) takes && u_tree.g_ff[1].moved);
+  cover property (@(posedge clk) disable iff (!rst_n) takes && u_tree.u_ff.g_ff[1].moved);
   reach_young_skip :
   cover property (@(posedge clk) disable iff (!rst_n) takes && first_young);
   reach_clamped_replace :

@@ -16,6 +16,7 @@ rtl/jf_tree_argmin.v
 rtl/jf_tree_node.v
 rtl/jf_tree_ahead.v
 rtl/jf_tree_level.v
+rtl/jf_tree_ff.v
 rtl/jf_tree.v
 rtl/jf_deq.v
 rtl/jf_reclaim_fifo.v

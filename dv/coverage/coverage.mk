@@ -56,7 +56,7 @@ $(COV_DIR)/qm/small/Vjf_qm: $(QM_DEPS) $(COV_HOOK)
 $(COV_DIR)/tree/%/Vjf_tree: $(TREE_TB_SOURCES) $(TREE_RTL) $(COV_HOOK)
 	$(call cov_build,--cc --exe --build --assert -j $(VERILATOR_JOBS) --x-assign unique \
 	  --x-initial unique --top-module jf_tree -Mdir $(@D) -o Vjf_tree +incdir+rtl/include \
-	  -y rtl -y rtl/lib $(addprefix +define+,$(tree_def_$*)) rtl/jf_tree.v $(TREE_SVA) dv/tree/jf_tree_tb.cpp \
+	  -y rtl -y rtl/lib $(addprefix +define+,$(tree_def_$*)) rtl/jf_tree.v rtl/jf_tree_ff.v $(TREE_SVA) dv/tree/jf_tree_tb.cpp \
 	  -CFLAGS "$(addprefix -D,$(tree_def_$*)) -I$(CURDIR)/dv/tree" $(call cov_hook,jf_tree,rst_n))
 
 $(COV_DIR)/regs/small/Vjf_regs: $(REGS_SOURCES) $(COV_HOOK)

@@ -186,7 +186,7 @@ module jf_tree_chk (
     localparam int CHILD_NODE_W  = CNT_OFF + W * CHILD_CW;
     // verilog_format: on
 
-    wire [NODES*NODE_W-1:0] nodes = jf_tree.g_ff[k].nodes;
+    wire [NODES*NODE_W-1:0] nodes = jf_tree.u_ff.g_ff[k].nodes;
 
     for (genvar n = 0; n < NODES; n++) begin : g_node
       wire [NODE_W-1:0] node = nodes[n*NODE_W+:NODE_W];
@@ -230,7 +230,7 @@ module jf_tree_chk (
           if (node[VLD_OFF+i] && (node[CNT_OFF+tag_i*CW+:CW] != '0)) begin
             child = n * W + int'(tag_i);
             if (k + 1 < FF)
-              child_key = jf_tree.g_ff[(k+1<FF)?k+1:k].nodes[child*CHILD_NODE_W+KEY_LSB+:JF_KEY_W];
+              child_key = jf_tree.u_ff.g_ff[(k+1<FF)?k+1:k].nodes[child*CHILD_NODE_W+KEY_LSB+:JF_KEY_W];
             else child_key = jf_tree.mirror[child*EW+KEY_LSB+:JF_KEY_W];
             // The first RAM level catches up one cycle after the op
             if ((k + 1 < FF) || !(g_ram[0].stage_active && (int'(g_ram[0].stage_node) == child)))
@@ -241,7 +241,7 @@ module jf_tree_chk (
 
         parent_count = int'(tree_count);
         if (k > 0)
-          parent_count = int'(jf_tree.g_ff[(k==0)?0:k-1].nodes[(n/W)*PARENT_NODE_W+CNT_OFF+(n%W)*PARENT_CW+:PARENT_CW]);
+          parent_count = int'(jf_tree.u_ff.g_ff[(k==0)?0:k-1].nodes[(n/W)*PARENT_NODE_W+CNT_OFF+(n%W)*PARENT_CW+:PARENT_CW]);
         count_ok = (occupancy == parent_count);
       end
 
@@ -491,10 +491,10 @@ module jf_tree_chk (
 
   localparam int FIRST_RAM_AW = FF * TW;
 
-  wire          ff_refill_used = op_fire && head_op && jf_tree.g_ff[FF-1].hole &&
-      jf_tree.g_ff[FF-1].refill_valid;
+  wire          ff_refill_used = op_fire && head_op && jf_tree.u_ff.g_ff[FF-1].hole &&
+      jf_tree.u_ff.g_ff[FF-1].refill_valid;
   wire [FIRST_RAM_AW-1:0] ff_refill_node = {
-    jf_tree.g_ff[FF-1].head_path, jf_tree.g_ff[FF-1].head_child
+    jf_tree.u_ff.g_ff[FF-1].head_path, jf_tree.u_ff.g_ff[FF-1].head_child
   };
 
   wire ff_refill_linked = g_ram[0].stage_active && (g_ram[0].stage_node == ff_refill_node);
@@ -508,7 +508,7 @@ module jf_tree_chk (
   mirror_current :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ff_refill_used |->
-                   jf_tree.g_ff[FF-1].refill == (ff_refill_linked ? g_ram[0].new_entry[EW-1:0] :
+                   jf_tree.u_ff.g_ff[FF-1].refill == (ff_refill_linked ? g_ram[0].new_entry[EW-1:0] :
                                                 g_ram[0].shadow_head[ff_refill_node]));
 
   // ==========================================================================

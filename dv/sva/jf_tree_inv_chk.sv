@@ -266,6 +266,6 @@ bind jf_tree jf_tree_inv_chk u_tree_inv_chk (
     .tree_pop_entry  (tree_pop_entry),
     .tree_first_young(tree_first_young),
     .tree_count      (tree_count),
-    .root_nodes      (g_ff[0].nodes),
-    .child_nodes     (g_ff[1].nodes)
+    .root_nodes      (u_ff.g_ff[0].nodes),
+    .child_nodes     (u_ff.g_ff[1].nodes)
 );

@@ -28,6 +28,6 @@ $(BUILD)/tree/%/Vjf_tree: $(TREE_TB_SOURCES) $(TREE_RTL)
 	@echo "build $@"
 	@$(VERILATOR) --cc --exe --build --assert -j $(VERILATOR_JOBS) --x-assign unique --x-initial unique \
 	  --top-module jf_tree -Mdir $(@D) -o Vjf_tree +incdir+rtl/include -y rtl -y rtl/lib \
-	  $(addprefix +define+,$(tree_def_$*)) rtl/jf_tree.v $(TREE_SVA) dv/tree/jf_tree_tb.cpp \
+	  $(addprefix +define+,$(tree_def_$*)) rtl/jf_tree.v rtl/jf_tree_ff.v $(TREE_SVA) dv/tree/jf_tree_tb.cpp \
 	  -CFLAGS "$(addprefix -D,$(tree_def_$*)) -I$(CURDIR)/dv/tree" \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
