@@ -178,8 +178,6 @@ the same result in place of the level 3 mirror.
 
 The tree therefore accepts an operation in every cycle. ``tree_op_ready`` is a
 register that is low in reset and in the first cycle after it.
-``tree_dbg_bubbles`` (32 bits) counts the cycles in which an offered operation
-was not accepted.
 
 3.3 Critical paths
 ------------------

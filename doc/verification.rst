@@ -955,8 +955,7 @@ A few points are reached by unit tests only. The register testbench holds a
 per-queue read while a per-queue write takes the port, and the other way
 round (``jf_regs_axil``), which no top-level test does. The rank testbench reaches
 the carry of an SP round that wraps below its class base
-(``jf_rank_window``). The tree testbench offers an operation while the tree
-is not ready, which the tracker never does (``jf_tree``). The tiled RAM
+(``jf_rank_window``). The tiled RAM
 wrappers run only in ``ram_macro``, because the top-level builds use
 behavioral RAMs.
 

@@ -103,7 +103,6 @@ module jf_tree (
   reg         second_child_q;
   reg  [15:0] count_q;
   reg         empty_q;
-  reg  [31:0] tree_dbg_bubbles;
 
   wire        op_fire;
   wire        is_push;
@@ -474,13 +473,12 @@ module jf_tree (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q          <= 1'b0;
-      sp_mode_q        <= 1'b0;
-      young_q          <= 1'b0;
-      second_child_q   <= 1'b0;
-      count_q          <= 16'd0;
-      empty_q          <= 1'b1;
-      tree_dbg_bubbles <= 32'd0;
+      ready_q        <= 1'b0;
+      sp_mode_q      <= 1'b0;
+      young_q        <= 1'b0;
+      second_child_q <= 1'b0;
+      count_q        <= 16'd0;
+      empty_q        <= 1'b1;
     end else begin
       ready_q        <= 1'b1;
       sp_mode_q      <= tree_sp_mode;
@@ -492,9 +490,6 @@ module jf_tree (
       end else if (op_fire && is_pop) begin
         count_q <= count_q - 16'd1;
         empty_q <= (count_q == 16'd1);
-      end
-      if (tree_op_valid && !ready_q) begin
-        tree_dbg_bubbles <= tree_dbg_bubbles + 32'd1;
       end
     end
   end
