@@ -139,7 +139,8 @@ qm_e0_valid       qm     1    a beat is in E0 (register operations excluded)
 qm_e0_queue       qm     14   queue, read address of the policy state
 qm_e0_len         qm     14   length
 qm_e0_hrank       qm     16   host rank
-qm_e0_time        qm     48   time_ns sampled at acceptance
+qm_e0_time        qm     48   time_ns sampled at acceptance, of which the rank
+                              engine takes the 64 ns ticks (bits 37 to 6)
 qm_e2_class       qm     3    class in force, valid with the beat in E2
 qm_e2_cost        qm     16   cost in force
 qm_e2_budget      qm     16   budget in force

@@ -51,7 +51,6 @@ module jf_aft (
     tree_op_refill,
     tree_op_refill_key,
     tree_op_refill_clamp,
-    tree_pop_entry,
     tree_first_valid,
     tree_first_entry,
     tree_first_young,
@@ -112,11 +111,8 @@ module jf_aft (
   output wire [JF_QUEUE_AW-1:0]          aft_la_queue;
   output wire [JF_INDEX_W-1:0]           aft_la_index;
   input  wire [JF_PAY_W-1:0]             qm_la_payload;
-  // The units field of the next word is not used, head units come from the
-  // payload length
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  wire [JF_NEXT_W-1:0]            qm_la_next;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Index and rank of the next word, head units come from the payload length
+  input  wire [JF_NEXT_UNITS_LSB-1:0]    qm_la_next;
   input  wire [JF_ENQREP_W-1:0]          qm_la_enq;
 
   // Commit bus
@@ -125,9 +121,7 @@ module jf_aft (
   input  wire [JF_ENQREP_W-1:0]          qm_cmt_enq;
   input  wire                            qm_cmt_link_valid;
   input  wire [JF_INDEX_W-1:0]           qm_cmt_link_index;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  wire [JF_NEXT_W-1:0]            qm_cmt_link_next;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire [JF_NEXT_UNITS_LSB-1:0]    qm_cmt_link_next;
   input  wire                            qm_e4_disable;
   input  wire [JF_QUEUE_AW-1:0]          qm_e4_disable_queue;
 
@@ -159,10 +153,6 @@ module jf_aft (
   output wire                            tree_op_refill;
   output wire [JF_KEY_W-1:0]             tree_op_refill_key;
   output wire [JF_CLAMP_W-1:0]           tree_op_refill_clamp;
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  wire [JF_ENTRY_W-1:0]           tree_pop_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   input  wire                            tree_first_valid;
   input  wire [JF_ENTRY_W-1:0]           tree_first_entry;
   input  wire                            tree_first_young;

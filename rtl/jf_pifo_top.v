@@ -349,7 +349,7 @@ module jf_pifo_top (
       .qm_e0_queue        (qm_e0_queue),
       .qm_e0_len          (qm_e0_len),
       .qm_e0_hrank        (qm_e0_hrank),
-      .qm_e0_time         (qm_e0_time),
+      .qm_e0_tick         (qm_e0_time[JF_TICK_LSB+:JF_WKEY_W]),
       .qm_e2_class        (qm_e2_class),
       .qm_e2_cost         (qm_e2_cost),
       .qm_e2_budget       (qm_e2_budget),
@@ -360,7 +360,6 @@ module jf_pifo_top (
       .tree_op_valid      (tree_op_valid),
       .tree_op_ready      (tree_op_ready),
       .tree_op_kind       (tree_op_kind),
-      .tree_op_entry      (tree_op_entry),
       .tree_pop_entry     (tree_pop_entry),
       .tree_first_valid   (tree_first_valid),
       .tree_first_entry   (tree_first_entry),
@@ -407,14 +406,14 @@ module jf_pifo_top (
       .aft_la_queue        (aft_la_queue),
       .aft_la_index        (aft_la_index),
       .qm_la_payload       (qm_la_payload),
-      .qm_la_next          (qm_la_next),
+      .qm_la_next          (qm_la_next[JF_NEXT_UNITS_LSB-1:0]),
       .qm_la_enq           (qm_la_enq),
       .qm_cmt_valid        (qm_cmt_valid),
       .qm_cmt_queue        (qm_cmt_queue),
       .qm_cmt_enq          (qm_cmt_enq),
       .qm_cmt_link_valid   (qm_cmt_link_valid),
       .qm_cmt_link_index   (qm_cmt_link_index),
-      .qm_cmt_link_next    (qm_cmt_link_next),
+      .qm_cmt_link_next    (qm_cmt_link_next[JF_NEXT_UNITS_LSB-1:0]),
       .qm_e4_disable       (qm_e4_disable),
       .qm_e4_disable_queue (qm_e4_disable_queue),
       .qm_rep_valid        (qm_rep_valid),
@@ -440,7 +439,6 @@ module jf_pifo_top (
       .tree_op_refill      (tree_op_refill),
       .tree_op_refill_key  (tree_op_refill_key),
       .tree_op_refill_clamp(tree_op_refill_clamp),
-      .tree_pop_entry      (tree_pop_entry),
       .tree_first_valid    (tree_first_valid),
       .tree_first_entry    (tree_first_entry),
       .tree_first_young    (tree_first_young),
@@ -628,7 +626,7 @@ module jf_pifo_top (
       .tree_count          (tree_count),
       .tree_empty          (tree_empty),
       .tree_first_valid    (tree_first_valid),
-      .tree_first_entry    (tree_first_entry)
+      .tree_first_key      (tree_first_entry[JF_ENTRY_KEY_LSB+:JF_KEY_W])
   );
 
 endmodule

@@ -11,7 +11,7 @@ module jf_rank (
     qm_e0_queue,
     qm_e0_len,
     qm_e0_hrank,
-    qm_e0_time,
+    qm_e0_tick,
     qm_e2_class,
     qm_e2_cost,
     qm_e2_budget,
@@ -22,7 +22,6 @@ module jf_rank (
     tree_op_valid,
     tree_op_ready,
     tree_op_kind,
-    tree_op_entry,
     tree_pop_entry,
     tree_first_valid,
     tree_first_entry,
@@ -62,7 +61,7 @@ module jf_rank (
   input  wire [JF_QUEUE_AW-1:0]          qm_e0_queue;
   input  wire [JF_LEN_W-1:0]             qm_e0_len;
   input  wire [JF_HRANK_W-1:0]           qm_e0_hrank;
-  input  wire [JF_TIME_W-1:0]            qm_e0_time;
+  input  wire [JF_WKEY_W-1:0]            qm_e0_tick;
   input  wire [JF_CLASS_W-1:0]           qm_e2_class;
   input  wire [JF_COST_W-1:0]            qm_e2_cost;
   input  wire [JF_BUDGET_W-1:0]          qm_e2_budget;
@@ -75,7 +74,6 @@ module jf_rank (
   input  wire                            tree_op_valid;
   input  wire                            tree_op_ready;
   input  wire [JF_OP_W-1:0]              tree_op_kind;
-  input  wire [JF_ENTRY_W-1:0]           tree_op_entry;
   input  wire [JF_ENTRY_W-1:0]           tree_pop_entry;
   input  wire                            tree_first_valid;
   input  wire [JF_ENTRY_W-1:0]           tree_first_entry;
@@ -116,14 +114,6 @@ module jf_rank (
 
   wire sp_mode = (regs_policy == JF_POL_SP);
   wire wfq_mode = (regs_policy == JF_POL_WFQ);
-
-  // The clamped wide rank carries everything the windows need of an entry
-  wire [JF_ENTRY_W-1:0] unused_op_entry = tree_op_entry;
-
-  // EDF counts in 64 ns ticks over a 32-bit range of time_ns
-  wire [JF_TIME_W-JF_WKEY_W-1:0] unused_time_bits = {
-    qm_e0_time[JF_TIME_W-1:TICK_LSB+JF_WKEY_W], qm_e0_time[TICK_LSB-1:0]
-  };
 
   // ==========================================================================
   // Key windows
@@ -227,7 +217,7 @@ module jf_rank (
     e1_queue        <= qm_e0_queue;
     e1_len          <= qm_e0_len;
     e1_hrank        <= qm_e0_hrank;
-    e1_tick         <= qm_e0_time[TICK_LSB+:JF_WKEY_W];
+    e1_tick         <= qm_e0_tick;
     e1_bypass_state <= e4_state_new;
   end
 

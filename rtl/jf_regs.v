@@ -65,7 +65,7 @@ module jf_regs (
     tree_count,
     tree_empty,
     tree_first_valid,
-    tree_first_entry
+    tree_first_key
 );
 
   // verilog_format: off
@@ -142,7 +142,7 @@ module jf_regs (
   input  wire [15:0]                     tree_count;
   input  wire                            tree_empty;
   input  wire                            tree_first_valid;
-  input  wire [JF_ENTRY_W-1:0]           tree_first_entry;
+  input  wire [JF_KEY_W-1:0]             tree_first_key;
 // verilog_format: on
 
   // ==========================================================================
@@ -221,10 +221,10 @@ module jf_regs (
   reg  [            31:0] count_clamps_q;
   reg  [            31:0] count_flushed_q;
 
-  // Protection bits and the rest of the root entry are not needed
+  // Protection bits are not needed
   wire                    unused_inputs;
 
-  assign unused_inputs = &{1'b0, s_axil_awprot, s_axil_arprot, tree_first_entry};
+  assign unused_inputs = &{1'b0, s_axil_awprot, s_axil_arprot};
 
   // ==========================================================================
   // Initialization and status sampling
@@ -251,7 +251,7 @@ module jf_regs (
       tree_count_q  <= tree_count;
       balance_q     <= deq_balance;
       first_valid_q <= tree_first_valid;
-      first_key_q   <= tree_first_valid ? tree_first_entry[JF_ENTRY_KEY_LSB+:JF_KEY_W] : 0;
+      first_key_q   <= tree_first_valid ? tree_first_key : 0;
     end
   end
 

@@ -565,8 +565,6 @@ void Bench::drive_tree(bool drain) {
   top_->tree_op_valid = valid;
   top_->tree_op_ready = ready;
   top_->tree_op_kind = op_kind_;
-  top_->op_fields = (static_cast<uint64_t>(op_entry_.queue) << (kIndexBits + 2)) |
-                    (static_cast<uint64_t>(op_entry_.gen) << kIndexBits) | op_entry_.index;
   top_->enter_wkey = wkey;
   top_->tree_empty = empty;
   top_->tree_first_valid = !empty;

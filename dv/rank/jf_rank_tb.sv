@@ -22,7 +22,6 @@ module jf_rank_tb (
     tree_op_valid,
     tree_op_ready,
     tree_op_kind,
-    op_fields,
     enter_wkey,
     tree_pop_entry,
     tree_first_valid,
@@ -79,7 +78,6 @@ module jf_rank_tb (
   input  logic                        tree_op_valid;
   input  logic                        tree_op_ready;
   input  logic [         JF_OP_W-1:0] tree_op_kind;
-  input  logic [JF_ENTRY_KEY_LSB-1:0] op_fields;
   input  logic [       JF_WKEY_W-1:0] enter_wkey;
   input  logic [      JF_ENTRY_W-1:0] tree_pop_entry;
   input  logic                        tree_first_valid;
@@ -167,7 +165,7 @@ module jf_rank_tb (
       .qm_e0_queue     (qm_e0_queue),
       .qm_e0_len       (qm_e0_len),
       .qm_e0_hrank     (qm_e0_hrank),
-      .qm_e0_time      (qm_e0_time),
+      .qm_e0_tick      (qm_e0_time[JF_TICK_LSB+:JF_WKEY_W]),
       .qm_e2_class     (qm_e2_class),
       .qm_e2_cost      (qm_e2_cost),
       .qm_e2_budget    (qm_e2_budget),
@@ -178,7 +176,6 @@ module jf_rank_tb (
       .tree_op_valid   (tree_op_valid),
       .tree_op_ready   (tree_op_ready),
       .tree_op_kind    (tree_op_kind),
-      .tree_op_entry   ({enter_key, op_fields}),
       .tree_pop_entry  (tree_pop_entry),
       .tree_first_valid(tree_first_valid),
       .tree_first_entry(tree_first_entry),

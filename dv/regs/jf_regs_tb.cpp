@@ -431,7 +431,7 @@ class Bench {
     dut_->tree_count = 0;
     dut_->tree_empty = 1;
     dut_->tree_first_valid = 0;
-    dut_->tree_first_entry = 0;
+    dut_->tree_first_key = 0;
   }
 
   void write_register(uint32_t addr, uint32_t data) {
@@ -957,7 +957,7 @@ class Bench {
     if (random_.chance(10)) {
       const uint64_t entry = (static_cast<uint64_t>(random_.word()) << 32) | random_.word();
       dut_->tree_first_valid = random_.chance(80);
-      dut_->tree_first_entry = entry & ((1ull << (kEntryKeyLsb + 16)) - 1);
+      dut_->tree_first_key = static_cast<uint32_t>(entry >> kEntryKeyLsb) & 0xFFFFu;
     }
     for (int unit = 0; unit < 4; ++unit) {
       const bool high = now >= init_rise_[unit];
@@ -974,7 +974,7 @@ class Bench {
     model_.free_count.set(now + 1, dut_->qm_free_count + dut_->rcl_free_count);
     model_.tree_count.set(now + 1, dut_->tree_count);
     model_.credit_bal.set(now + 1, dut_->deq_balance);
-    const uint32_t key = static_cast<uint32_t>(dut_->tree_first_entry >> kEntryKeyLsb) & 0xFFFFu;
+    const uint32_t key = dut_->tree_first_key;
     model_.window_base.set(now + 1, dut_->tree_first_valid ? (JF_PIFO_WINDOW_VALID | key) : 0);
   }
 

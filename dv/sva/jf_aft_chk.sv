@@ -296,7 +296,7 @@ bind jf_aft jf_aft_chk u_aft_chk (
     .tree_op_kind       (tree_op_kind),
     .tree_op_entry      (tree_op_entry),
     .tree_op_clamp      (tree_op_clamp),
-    .tree_pop_entry     (tree_pop_entry),
+    .tree_pop_entry     (jf_pifo_top.tree_pop_entry),
     .tree_empty         (tree_empty),
     .cand_valid_dc      (cand_valid_dc),
     .cand_entry_dc      (cand_entry_dc),

@@ -11,7 +11,6 @@ module jf_rank_chk (
     tree_op_valid,
     tree_op_ready,
     tree_op_kind,
-    tree_op_entry,
     tree_pop_entry,
     tree_first_valid,
     tree_empty,
@@ -35,7 +34,6 @@ module jf_rank_chk (
   input logic                     tree_op_valid;
   input logic                     tree_op_ready;
   input logic [      JF_OP_W-1:0] tree_op_kind;
-  input logic [   JF_ENTRY_W-1:0] tree_op_entry;
   input logic [   JF_ENTRY_W-1:0] tree_pop_entry;
   input logic                     tree_first_valid;
   input logic                     tree_empty;
@@ -57,7 +55,6 @@ module jf_rank_chk (
   logic                   sp_mode;
   logic                   enter;
   logic                   take;
-  logic [   JF_KEY_W-1:0] enter_key;
   logic [ JF_CLASS_W-1:0] enter_class;
   logic [JF_WROUND_W-1:0] enter_round;
   logic [ JF_CLASS_W-1:0] pop_class;
@@ -69,7 +66,6 @@ module jf_rank_chk (
                        (tree_op_kind == JF_OP_PUSH || tree_op_kind == JF_OP_REPLACE);
   assign take        = tree_op_valid && tree_op_ready &&
                        (tree_op_kind == JF_OP_POP || tree_op_kind == JF_OP_REPLACE);
-  assign enter_key   = tree_op_entry[JF_ENTRY_KEY_LSB+:JF_KEY_W];
   assign enter_class = aft_enter_wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W];
   assign enter_round = aft_enter_wkey[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W];
   assign pop_class   = tree_pop_entry[JF_ENTRY_KEY_LSB+JF_SPKEY_CLASS_LSB+:JF_CLASS_W];
@@ -111,11 +107,6 @@ module jf_rank_chk (
       (enter_round - class_low <=
        rank_sp_rb[enter_class*JF_WROUND_W+:JF_WROUND_W] + SP_SPAN - class_low));
 
-  a_enter_key_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !enter || (enter_key == (sp_mode ?
-          {enter_class, enter_round[JF_ROUND_W-1:0]} : aft_enter_wkey[JF_KEY_W-1:0])));
-
   // ==========================================================================
   // Class counts and tree state
   // ==========================================================================
@@ -155,7 +146,6 @@ bind jf_rank jf_rank_chk u_rank_chk (
     .tree_op_valid   (tree_op_valid),
     .tree_op_ready   (tree_op_ready),
     .tree_op_kind    (tree_op_kind),
-    .tree_op_entry   (tree_op_entry),
     .tree_pop_entry  (tree_pop_entry),
     .tree_first_valid(tree_first_valid),
     .tree_empty      (tree_empty),

@@ -28,6 +28,7 @@ localparam integer JF_COST_W     = 16;
 localparam integer JF_BUDGET_W   = 16;
 localparam integer JF_CAP_W      = 16;
 localparam integer JF_TIME_W     = 48;
+localparam integer JF_TICK_LSB   = 6;    // EDF tick of 64 ns in time_ns
 localparam integer JF_CREDIT_W   = 8;    // credits returned per cycle
 localparam integer JF_BALANCE_W  = 20;   // signed credit balance
 localparam integer JF_OP_W       = 2;
