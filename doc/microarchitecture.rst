@@ -97,8 +97,8 @@ of the same queue decided in cycle *c* itself is seen in E5: the beat is then
 a head arrival after all and is pushed in E5. The link that E4 wrote into the
 popped entry is harmless because that entry is free and not in the tree.
 
-A disable commits in E4 of its slot. The tracker sees ``qm_e4_disable_*``
-from the E4 registers in the same cycle and treats a pop of that queue decided
+A disable commits in E4 of its slot. The tracker sees ``qm_disable_e4`` and
+``qm_disable_queue_e4`` from the E4 registers in the same cycle and treats a pop of that queue decided
 in that cycle as stale, so the snapshot counts exactly the pops decided before
 the commit.
 
@@ -135,23 +135,23 @@ select is early in the cycle.
 ================= ====== ==== =====================================================
 Signal            From   W    Meaning
 ================= ====== ==== =====================================================
-qm_e0_valid       qm     1    a beat is in E0 (register operations excluded)
-qm_e0_queue       qm     14   queue, read address of the policy state
-qm_e0_len         qm     14   length
-qm_e0_hrank       qm     16   host rank
-qm_e0_time        qm     48   time_ns sampled at acceptance, of which the rank
+qm_valid_e0       qm     1    a beat is in E0 (register operations excluded)
+qm_queue_e0       qm     14   queue, read address of the policy state
+qm_len_e0         qm     14   length
+qm_hrank_e0       qm     16   host rank
+qm_time_e0        qm     48   time_ns sampled at acceptance, of which the rank
                               engine takes the 64 ns ticks (bits 37 to 6)
-qm_e2_class       qm     3    class in force, valid with the beat in E2
-qm_e2_cost        qm     16   cost in force
-qm_e2_budget      qm     16   budget in force
-qm_e4_valid       qm     1    a beat is in E4
-qm_e4_commit      qm     1    the beat in E4 is accepted
-qm_e4_head_pre    qm     1    head_pre of the beat in E4 (interface section 6)
-rank_e4_wkey      rank   32   wide rank of the beat in E4, selected by head_pre
+qm_class_e2       qm     3    class in force, valid with the beat in E2
+qm_cost_e2        qm     16   cost in force
+qm_budget_e2      qm     16   budget in force
+qm_valid_e4       qm     1    a beat is in E4
+qm_commit_e4      qm     1    the beat in E4 is accepted
+qm_head_pre_e4    qm     1    head_pre of the beat in E4 (interface section 6)
+rank_wkey_e4      rank   32   wide rank of the beat in E4, selected by head_pre
 ================= ====== ==== =====================================================
 
 The rank engine forwards its own policy-state writes between beats of one
-queue. ``rank_e4_wkey`` may depend combinationally on ``qm_e4_head_pre``.
+queue. ``rank_wkey_e4`` may depend combinationally on ``qm_head_pre_e4``.
 
 5.2 Queue manager and tracker
 -----------------------------
@@ -179,8 +179,8 @@ qm_cmt_enq          qm     42   new enqueue replica value
 qm_cmt_link_valid   qm     1    E4 wrote a next word (link behind the old tail)
 qm_cmt_link_index   qm     15   old tail
 qm_cmt_link_next    qm     56   next word written
-qm_e4_disable       qm     1    a disable commits in this cycle (from E4 registers)
-qm_e4_disable_queue qm     14
+qm_disable_e4       qm     1    a disable commits in this cycle (from E4 registers)
+qm_disable_queue_e4 qm     14
 qm_rep_valid        qm     1    dequeue replica read enable (E0)
 qm_rep_queue        qm     14
 aft_rep_data        aft    44   dequeue replica in E1: {dropped, units, count}

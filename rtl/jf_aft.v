@@ -26,8 +26,8 @@ module jf_aft (
     qm_cmt_link_valid,
     qm_cmt_link_index,
     qm_cmt_link_next,
-    qm_e4_disable,
-    qm_e4_disable_queue,
+    qm_disable_e4,
+    qm_disable_queue_e4,
     qm_rep_valid,
     qm_rep_queue,
     aft_rep_data,
@@ -122,8 +122,8 @@ module jf_aft (
   input  wire                            qm_cmt_link_valid;
   input  wire [JF_INDEX_W-1:0]           qm_cmt_link_index;
   input  wire [JF_NEXT_UNITS_LSB-1:0]    qm_cmt_link_next;
-  input  wire                            qm_e4_disable;
-  input  wire [JF_QUEUE_AW-1:0]          qm_e4_disable_queue;
+  input  wire                            qm_disable_e4;
+  input  wire [JF_QUEUE_AW-1:0]          qm_disable_queue_e4;
 
   // Dequeue replica and decision bus
   input  wire                            qm_rep_valid;
@@ -360,7 +360,7 @@ module jf_aft (
   wire cmt_hit = cmt_valid_dc && (cmt_queue_dc == cand_queue);
   wire link_hit = link_valid_dc && (link_index_dc == cand_index);
   wire prior_hit = prior_valid_dc && (prior_queue_dc == cand_queue);
-  wire disable_hit = qm_e4_disable && (qm_e4_disable_queue == cand_queue);
+  wire disable_hit = qm_disable_e4 && (qm_disable_queue_e4 == cand_queue);
 
   wire [JF_ENQREP_W-1:0] enq_dc = cmt_hit ? cmt_enq_dc : qm_la_enq;
   wire [JF_DEQREP_W-1:0] deq_dc = prior_hit ? prior_deq_dc : deq_state_rd;

@@ -107,17 +107,17 @@ module jf_pifo_top (
   wire [   JF_QOP_ST_W-1:0] qm_qop_commit_status;
   wire [              31:0] qm_qop_rdata;
   wire                      qm_rcl_qop_ready;
-  wire                      qm_e0_valid;
-  wire [   JF_QUEUE_AW-1:0] qm_e0_queue;
-  wire [      JF_LEN_W-1:0] qm_e0_len;
-  wire [    JF_HRANK_W-1:0] qm_e0_hrank;
-  wire [     JF_TIME_W-1:0] qm_e0_time;
-  wire [    JF_CLASS_W-1:0] qm_e2_class;
-  wire [     JF_COST_W-1:0] qm_e2_cost;
-  wire [   JF_BUDGET_W-1:0] qm_e2_budget;
-  wire                      qm_e4_valid;
-  wire                      qm_e4_commit;
-  wire                      qm_e4_head_pre;
+  wire                      qm_valid_e0;
+  wire [   JF_QUEUE_AW-1:0] qm_queue_e0;
+  wire [      JF_LEN_W-1:0] qm_len_e0;
+  wire [    JF_HRANK_W-1:0] qm_hrank_e0;
+  wire [     JF_TIME_W-1:0] qm_time_e0;
+  wire [    JF_CLASS_W-1:0] qm_class_e2;
+  wire [     JF_COST_W-1:0] qm_cost_e2;
+  wire [   JF_BUDGET_W-1:0] qm_budget_e2;
+  wire                      qm_valid_e4;
+  wire                      qm_commit_e4;
+  wire                      qm_head_pre_e4;
   wire                      qm_push_valid;
   wire [   JF_QUEUE_AW-1:0] qm_push_queue;
   wire [      JF_GEN_W-1:0] qm_push_gen;
@@ -132,8 +132,8 @@ module jf_pifo_top (
   wire                      qm_cmt_link_valid;
   wire [    JF_INDEX_W-1:0] qm_cmt_link_index;
   wire [     JF_NEXT_W-1:0] qm_cmt_link_next;
-  wire                      qm_e4_disable;
-  wire [   JF_QUEUE_AW-1:0] qm_e4_disable_queue;
+  wire                      qm_disable_e4;
+  wire [   JF_QUEUE_AW-1:0] qm_disable_queue_e4;
   wire                      qm_rep_valid;
   wire [   JF_QUEUE_AW-1:0] qm_rep_queue;
   wire                      qm_flush_valid;
@@ -152,7 +152,7 @@ module jf_pifo_top (
   wire [   JF_DCOUNT_W-1:0] qm_dbg_queued;
 
   // Rank engine
-  wire [     JF_WKEY_W-1:0] rank_e4_wkey;
+  wire [     JF_WKEY_W-1:0] rank_wkey_e4;
   wire [     JF_WKEY_W-1:0] rank_base_w;
   wire [     JF_WKEY_W-1:0] rank_high_w;
   wire [ 8*JF_WROUND_W-1:0] rank_sp_rb;
@@ -274,18 +274,18 @@ module jf_pifo_top (
       .rcl_qop_queue       (rcl_qop_queue),
       .rcl_qop_count       (rcl_qop_count),
       .qm_rcl_qop_ready    (qm_rcl_qop_ready),
-      .qm_e0_valid         (qm_e0_valid),
-      .qm_e0_queue         (qm_e0_queue),
-      .qm_e0_len           (qm_e0_len),
-      .qm_e0_hrank         (qm_e0_hrank),
-      .qm_e0_time          (qm_e0_time),
-      .qm_e2_class         (qm_e2_class),
-      .qm_e2_cost          (qm_e2_cost),
-      .qm_e2_budget        (qm_e2_budget),
-      .qm_e4_valid         (qm_e4_valid),
-      .qm_e4_commit        (qm_e4_commit),
-      .qm_e4_head_pre      (qm_e4_head_pre),
-      .rank_e4_wkey        (rank_e4_wkey),
+      .qm_valid_e0         (qm_valid_e0),
+      .qm_queue_e0         (qm_queue_e0),
+      .qm_len_e0           (qm_len_e0),
+      .qm_hrank_e0         (qm_hrank_e0),
+      .qm_time_e0          (qm_time_e0),
+      .qm_class_e2         (qm_class_e2),
+      .qm_cost_e2          (qm_cost_e2),
+      .qm_budget_e2        (qm_budget_e2),
+      .qm_valid_e4         (qm_valid_e4),
+      .qm_commit_e4        (qm_commit_e4),
+      .qm_head_pre_e4      (qm_head_pre_e4),
+      .rank_wkey_e4        (rank_wkey_e4),
       .qm_push_valid       (qm_push_valid),
       .qm_push_queue       (qm_push_queue),
       .qm_push_gen         (qm_push_gen),
@@ -304,8 +304,8 @@ module jf_pifo_top (
       .qm_cmt_link_valid   (qm_cmt_link_valid),
       .qm_cmt_link_index   (qm_cmt_link_index),
       .qm_cmt_link_next    (qm_cmt_link_next),
-      .qm_e4_disable       (qm_e4_disable),
-      .qm_e4_disable_queue (qm_e4_disable_queue),
+      .qm_disable_e4       (qm_disable_e4),
+      .qm_disable_queue_e4 (qm_disable_queue_e4),
       .qm_rep_valid        (qm_rep_valid),
       .qm_rep_queue        (qm_rep_queue),
       .aft_rep_data        (aft_rep_data),
@@ -345,18 +345,18 @@ module jf_pifo_top (
       .rst_n              (rst_n),
       .regs_policy        (regs_policy),
       .regs_wfq_shift     (regs_wfq_shift),
-      .qm_e0_valid        (qm_e0_valid),
-      .qm_e0_queue        (qm_e0_queue),
-      .qm_e0_len          (qm_e0_len),
-      .qm_e0_hrank        (qm_e0_hrank),
-      .qm_e0_tick         (qm_e0_time[JF_TICK_LSB+:JF_WKEY_W]),
-      .qm_e2_class        (qm_e2_class),
-      .qm_e2_cost         (qm_e2_cost),
-      .qm_e2_budget       (qm_e2_budget),
-      .qm_e4_valid        (qm_e4_valid),
-      .qm_e4_commit       (qm_e4_commit),
-      .qm_e4_head_pre     (qm_e4_head_pre),
-      .rank_e4_wkey       (rank_e4_wkey),
+      .qm_valid_e0        (qm_valid_e0),
+      .qm_queue_e0        (qm_queue_e0),
+      .qm_len_e0          (qm_len_e0),
+      .qm_hrank_e0        (qm_hrank_e0),
+      .qm_tick_e0         (qm_time_e0[JF_TICK_LSB+:JF_WKEY_W]),
+      .qm_class_e2        (qm_class_e2),
+      .qm_cost_e2         (qm_cost_e2),
+      .qm_budget_e2       (qm_budget_e2),
+      .qm_valid_e4        (qm_valid_e4),
+      .qm_commit_e4       (qm_commit_e4),
+      .qm_head_pre_e4     (qm_head_pre_e4),
+      .rank_wkey_e4       (rank_wkey_e4),
       .tree_op_valid      (tree_op_valid),
       .tree_op_ready      (tree_op_ready),
       .tree_op_kind       (tree_op_kind),
@@ -414,8 +414,8 @@ module jf_pifo_top (
       .qm_cmt_link_valid   (qm_cmt_link_valid),
       .qm_cmt_link_index   (qm_cmt_link_index),
       .qm_cmt_link_next    (qm_cmt_link_next[JF_NEXT_UNITS_LSB-1:0]),
-      .qm_e4_disable       (qm_e4_disable),
-      .qm_e4_disable_queue (qm_e4_disable_queue),
+      .qm_disable_e4       (qm_disable_e4),
+      .qm_disable_queue_e4 (qm_disable_queue_e4),
       .qm_rep_valid        (qm_rep_valid),
       .qm_rep_queue        (qm_rep_queue),
       .aft_rep_data        (aft_rep_data),

@@ -32,18 +32,18 @@ module jf_qm (
     rcl_qop_queue,
     rcl_qop_count,
     qm_rcl_qop_ready,
-    qm_e0_valid,
-    qm_e0_queue,
-    qm_e0_len,
-    qm_e0_hrank,
-    qm_e0_time,
-    qm_e2_class,
-    qm_e2_cost,
-    qm_e2_budget,
-    qm_e4_valid,
-    qm_e4_commit,
-    qm_e4_head_pre,
-    rank_e4_wkey,
+    qm_valid_e0,
+    qm_queue_e0,
+    qm_len_e0,
+    qm_hrank_e0,
+    qm_time_e0,
+    qm_class_e2,
+    qm_cost_e2,
+    qm_budget_e2,
+    qm_valid_e4,
+    qm_commit_e4,
+    qm_head_pre_e4,
+    rank_wkey_e4,
     qm_push_valid,
     qm_push_queue,
     qm_push_gen,
@@ -62,8 +62,8 @@ module jf_qm (
     qm_cmt_link_valid,
     qm_cmt_link_index,
     qm_cmt_link_next,
-    qm_e4_disable,
-    qm_e4_disable_queue,
+    qm_disable_e4,
+    qm_disable_queue_e4,
     qm_rep_valid,
     qm_rep_queue,
     aft_rep_data,
@@ -137,18 +137,18 @@ module jf_qm (
   output wire                      qm_rcl_qop_ready;
 
   // Rank engine
-  output wire                      qm_e0_valid;
-  output wire [JF_QUEUE_AW-1:0]    qm_e0_queue;
-  output wire [JF_LEN_W-1:0]       qm_e0_len;
-  output wire [JF_HRANK_W-1:0]     qm_e0_hrank;
-  output wire [JF_TIME_W-1:0]      qm_e0_time;
-  output wire [JF_CLASS_W-1:0]     qm_e2_class;
-  output wire [JF_COST_W-1:0]      qm_e2_cost;
-  output wire [JF_BUDGET_W-1:0]    qm_e2_budget;
-  output wire                      qm_e4_valid;
-  output wire                      qm_e4_commit;
-  output wire                      qm_e4_head_pre;
-  input  wire [JF_WKEY_W-1:0]      rank_e4_wkey;
+  output wire                      qm_valid_e0;
+  output wire [JF_QUEUE_AW-1:0]    qm_queue_e0;
+  output wire [JF_LEN_W-1:0]       qm_len_e0;
+  output wire [JF_HRANK_W-1:0]     qm_hrank_e0;
+  output wire [JF_TIME_W-1:0]      qm_time_e0;
+  output wire [JF_CLASS_W-1:0]     qm_class_e2;
+  output wire [JF_COST_W-1:0]      qm_cost_e2;
+  output wire [JF_BUDGET_W-1:0]    qm_budget_e2;
+  output wire                      qm_valid_e4;
+  output wire                      qm_commit_e4;
+  output wire                      qm_head_pre_e4;
+  input  wire [JF_WKEY_W-1:0]      rank_wkey_e4;
 
   // Push FIFO
   output wire                      qm_push_valid;
@@ -173,8 +173,8 @@ module jf_qm (
   output wire                      qm_cmt_link_valid;
   output wire [JF_INDEX_W-1:0]     qm_cmt_link_index;
   output wire [JF_NEXT_W-1:0]      qm_cmt_link_next;
-  output wire                      qm_e4_disable;
-  output wire [JF_QUEUE_AW-1:0]    qm_e4_disable_queue;
+  output wire                      qm_disable_e4;
+  output wire [JF_QUEUE_AW-1:0]    qm_disable_queue_e4;
 
   // Dequeue replica and decision bus
   output wire                      qm_rep_valid;
@@ -375,14 +375,14 @@ module jf_qm (
       .in_op_field     (in_op_field),
       .in_op_wdata     (in_op_wdata),
       .regs_queue_count(regs_queue_count),
-      .qm_e0_valid     (qm_e0_valid),
-      .qm_e0_queue     (qm_e0_queue),
-      .qm_e0_len       (qm_e0_len),
-      .qm_e0_hrank     (qm_e0_hrank),
-      .qm_e0_time      (qm_e0_time),
-      .qm_e2_class     (qm_e2_class),
-      .qm_e2_cost      (qm_e2_cost),
-      .qm_e2_budget    (qm_e2_budget),
+      .qm_valid_e0     (qm_valid_e0),
+      .qm_queue_e0     (qm_queue_e0),
+      .qm_len_e0       (qm_len_e0),
+      .qm_hrank_e0     (qm_hrank_e0),
+      .qm_time_e0      (qm_time_e0),
+      .qm_class_e2     (qm_class_e2),
+      .qm_cost_e2      (qm_cost_e2),
+      .qm_budget_e2    (qm_budget_e2),
       .tbl_rd_en       (tbl_rd_en),
       .tbl_rd_queue    (tbl_rd_queue),
       .cfg_rd_data     (cfg_rd_data),
@@ -455,10 +455,10 @@ module jf_qm (
       .dq_stale            (dq_stale),
       .dq_last             (dq_last),
       .dq_deq              (dq_deq),
-      .qm_e4_valid         (qm_e4_valid),
-      .qm_e4_commit        (qm_e4_commit),
-      .qm_e4_head_pre      (qm_e4_head_pre),
-      .rank_e4_wkey        (rank_e4_wkey),
+      .qm_valid_e4         (qm_valid_e4),
+      .qm_commit_e4        (qm_commit_e4),
+      .qm_head_pre_e4      (qm_head_pre_e4),
+      .rank_wkey_e4        (rank_wkey_e4),
       .alloc_avail         (alloc_avail),
       .alloc_index         (alloc_index),
       .alloc_take          (alloc_take),
@@ -480,8 +480,8 @@ module jf_qm (
       .qm_push_gen         (qm_push_gen),
       .qm_push_index       (qm_push_index),
       .qm_push_wkey        (qm_push_wkey),
-      .qm_e4_disable       (qm_e4_disable),
-      .qm_e4_disable_queue (qm_e4_disable_queue),
+      .qm_disable_e4       (qm_disable_e4),
+      .qm_disable_queue_e4 (qm_disable_queue_e4),
       .qm_flush_valid      (qm_flush_valid),
       .qm_flush_queue      (qm_flush_queue),
       .qm_flush_count      (qm_flush_count),

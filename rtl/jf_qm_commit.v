@@ -26,10 +26,10 @@ module jf_qm_commit (
     dq_stale,
     dq_last,
     dq_deq,
-    qm_e4_valid,
-    qm_e4_commit,
-    qm_e4_head_pre,
-    rank_e4_wkey,
+    qm_valid_e4,
+    qm_commit_e4,
+    qm_head_pre_e4,
+    rank_wkey_e4,
     alloc_avail,
     alloc_index,
     alloc_take,
@@ -51,8 +51,8 @@ module jf_qm_commit (
     qm_push_gen,
     qm_push_index,
     qm_push_wkey,
-    qm_e4_disable,
-    qm_e4_disable_queue,
+    qm_disable_e4,
+    qm_disable_queue_e4,
     qm_flush_valid,
     qm_flush_queue,
     qm_flush_count,
@@ -122,10 +122,10 @@ module jf_qm_commit (
   input  wire [JF_DEQREP_W-1:0]    dq_deq;
 
   // Rank engine
-  output wire                      qm_e4_valid;
-  output wire                      qm_e4_commit;
-  output wire                      qm_e4_head_pre;
-  input  wire [JF_WKEY_W-1:0]      rank_e4_wkey;
+  output wire                      qm_valid_e4;
+  output wire                      qm_commit_e4;
+  output wire                      qm_head_pre_e4;
+  input  wire [JF_WKEY_W-1:0]      rank_wkey_e4;
 
   // Allocation
   input  wire                      alloc_avail;
@@ -155,8 +155,8 @@ module jf_qm_commit (
   output wire [JF_WKEY_W-1:0]      qm_push_wkey;
 
   // Disable and flush
-  output wire                      qm_e4_disable;
-  output wire [AW-1:0]             qm_e4_disable_queue;
+  output wire                      qm_disable_e4;
+  output wire [AW-1:0]             qm_disable_queue_e4;
   output wire                      qm_flush_valid;
   output wire [AW-1:0]             qm_flush_queue;
   output wire [JF_COUNT_W-1:0]     qm_flush_count;
@@ -401,16 +401,16 @@ module jf_qm_commit (
   assign pay_wr_data = {len_e4, handle_e4};
   assign link_wr_en = link_e4;
   assign link_wr_index = tail_e4;
-  assign link_wr_next = {units_e4, rank_e4_wkey, alloc_index};
+  assign link_wr_next = {units_e4, rank_wkey_e4, alloc_index};
 
   // Rank engine
-  assign qm_e4_valid = beat_e4;
-  assign qm_e4_commit = accept_e4;
-  assign qm_e4_head_pre = head_pre_e4;
+  assign qm_valid_e4 = beat_e4;
+  assign qm_commit_e4 = accept_e4;
+  assign qm_head_pre_e4 = head_pre_e4;
 
   // Disable seen by the tracker in this cycle, from registers only
-  assign qm_e4_disable = disable_e4;
-  assign qm_e4_disable_queue = qaddr_e4;
+  assign qm_disable_e4 = disable_e4;
+  assign qm_disable_queue_e4 = qaddr_e4;
 
   assign qm_flush_valid = flush_e4;
   assign qm_flush_queue = qaddr_e4;
@@ -492,7 +492,7 @@ module jf_qm_commit (
       qaddr_e5 <= qaddr_e4;
       gen_e5   <= gen_e4;
       index_e5 <= alloc_index;
-      wkey_e5  <= rank_e4_wkey;
+      wkey_e5  <= rank_wkey_e4;
     end
   end
 

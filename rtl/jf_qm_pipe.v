@@ -13,14 +13,14 @@ module jf_qm_pipe (
     in_op_field,
     in_op_wdata,
     regs_queue_count,
-    qm_e0_valid,
-    qm_e0_queue,
-    qm_e0_len,
-    qm_e0_hrank,
-    qm_e0_time,
-    qm_e2_class,
-    qm_e2_cost,
-    qm_e2_budget,
+    qm_valid_e0,
+    qm_queue_e0,
+    qm_len_e0,
+    qm_hrank_e0,
+    qm_time_e0,
+    qm_class_e2,
+    qm_cost_e2,
+    qm_budget_e2,
     tbl_rd_en,
     tbl_rd_queue,
     cfg_rd_data,
@@ -104,14 +104,14 @@ module jf_qm_pipe (
   input  wire [JF_QCOUNT_W-1:0]    regs_queue_count;
 
   // Rank engine
-  output wire                      qm_e0_valid;
-  output wire [AW-1:0]             qm_e0_queue;
-  output wire [JF_LEN_W-1:0]       qm_e0_len;
-  output wire [JF_HRANK_W-1:0]     qm_e0_hrank;
-  output wire [JF_TIME_W-1:0]      qm_e0_time;
-  output wire [JF_CLASS_W-1:0]     qm_e2_class;
-  output wire [JF_COST_W-1:0]      qm_e2_cost;
-  output wire [JF_BUDGET_W-1:0]    qm_e2_budget;
+  output wire                      qm_valid_e0;
+  output wire [AW-1:0]             qm_queue_e0;
+  output wire [JF_LEN_W-1:0]       qm_len_e0;
+  output wire [JF_HRANK_W-1:0]     qm_hrank_e0;
+  output wire [JF_TIME_W-1:0]      qm_time_e0;
+  output wire [JF_CLASS_W-1:0]     qm_class_e2;
+  output wire [JF_COST_W-1:0]      qm_cost_e2;
+  output wire [JF_BUDGET_W-1:0]    qm_budget_e2;
 
   // Per-queue tables
   output wire                      tbl_rd_en;
@@ -259,11 +259,11 @@ module jf_qm_pipe (
   assign tbl_rd_en    = (kind_e0 != SLOT_NONE);
   assign tbl_rd_queue = qaddr_e0;
 
-  assign qm_e0_valid  = (kind_e0 == SLOT_BEAT);
-  assign qm_e0_queue  = qaddr_e0;
-  assign qm_e0_len    = len_e0;
-  assign qm_e0_hrank  = hrank_e0;
-  assign qm_e0_time   = time_e0;
+  assign qm_valid_e0  = (kind_e0 == SLOT_BEAT);
+  assign qm_queue_e0  = qaddr_e0;
+  assign qm_len_e0    = len_e0;
+  assign qm_hrank_e0  = hrank_e0;
+  assign qm_time_e0   = time_e0;
 
   // Writes that land while the reads are in flight
   wire                      cmt_st_hit_e0 = cmt_st_wr && (cmt_qaddr == qaddr_e0);
@@ -445,9 +445,9 @@ module jf_qm_pipe (
     end
   end
 
-  assign qm_e2_class  = cfg_e2[JF_QCFG_CLASS_LSB+:JF_CLASS_W];
-  assign qm_e2_cost   = cfg_e2[JF_QCFG_COST_LSB+:JF_COST_W];
-  assign qm_e2_budget = cfg_e2[JF_QCFG_BUDGET_LSB+:JF_BUDGET_W];
+  assign qm_class_e2  = cfg_e2[JF_QCFG_CLASS_LSB+:JF_CLASS_W];
+  assign qm_cost_e2   = cfg_e2[JF_QCFG_COST_LSB+:JF_COST_W];
+  assign qm_budget_e2 = cfg_e2[JF_QCFG_BUDGET_LSB+:JF_BUDGET_W];
 
   // Only the enable bits can still change
   wire cmt_st_hit_e2 = cmt_st_wr && (cmt_qaddr == qaddr_e2);

@@ -7,18 +7,18 @@ module jf_rank (
     rst_n,
     regs_policy,
     regs_wfq_shift,
-    qm_e0_valid,
-    qm_e0_queue,
-    qm_e0_len,
-    qm_e0_hrank,
-    qm_e0_tick,
-    qm_e2_class,
-    qm_e2_cost,
-    qm_e2_budget,
-    qm_e4_valid,
-    qm_e4_commit,
-    qm_e4_head_pre,
-    rank_e4_wkey,
+    qm_valid_e0,
+    qm_queue_e0,
+    qm_len_e0,
+    qm_hrank_e0,
+    qm_tick_e0,
+    qm_class_e2,
+    qm_cost_e2,
+    qm_budget_e2,
+    qm_valid_e4,
+    qm_commit_e4,
+    qm_head_pre_e4,
+    rank_wkey_e4,
     tree_op_valid,
     tree_op_ready,
     tree_op_kind,
@@ -57,18 +57,18 @@ module jf_rank (
   input  wire [3:0]                      regs_wfq_shift;
 
   // Enqueue pipeline
-  input  wire                            qm_e0_valid;
-  input  wire [JF_QUEUE_AW-1:0]          qm_e0_queue;
-  input  wire [JF_LEN_W-1:0]             qm_e0_len;
-  input  wire [JF_HRANK_W-1:0]           qm_e0_hrank;
-  input  wire [JF_WKEY_W-1:0]            qm_e0_tick;
-  input  wire [JF_CLASS_W-1:0]           qm_e2_class;
-  input  wire [JF_COST_W-1:0]            qm_e2_cost;
-  input  wire [JF_BUDGET_W-1:0]          qm_e2_budget;
-  input  wire                            qm_e4_valid;
-  input  wire                            qm_e4_commit;
-  input  wire                            qm_e4_head_pre;
-  output wire [JF_WKEY_W-1:0]            rank_e4_wkey;
+  input  wire                            qm_valid_e0;
+  input  wire [JF_QUEUE_AW-1:0]          qm_queue_e0;
+  input  wire [JF_LEN_W-1:0]             qm_len_e0;
+  input  wire [JF_HRANK_W-1:0]           qm_hrank_e0;
+  input  wire [JF_WKEY_W-1:0]            qm_tick_e0;
+  input  wire [JF_CLASS_W-1:0]           qm_class_e2;
+  input  wire [JF_COST_W-1:0]            qm_cost_e2;
+  input  wire [JF_BUDGET_W-1:0]          qm_budget_e2;
+  input  wire                            qm_valid_e4;
+  input  wire                            qm_commit_e4;
+  input  wire                            qm_head_pre_e4;
+  output wire [JF_WKEY_W-1:0]            rank_wkey_e4;
 
   // Tree operations, observed
   input  wire                            tree_op_valid;
@@ -172,9 +172,9 @@ module jf_rank (
 
   assign rank_init_done = init_done;
 
-  wire                   e4_write;
-  reg  [JF_QUEUE_AW-1:0] e4_queue;
-  wire [    STATE_W-1:0] e4_state_new;
+  wire                   write_e4;
+  reg  [JF_QUEUE_AW-1:0] queue_e4;
+  wire [    STATE_W-1:0] state_new_e4;
   wire [    STATE_W-1:0] state_rd_data;
 
   jf_ram_1r1w #(
@@ -183,11 +183,11 @@ module jf_rank (
       .ADDR_W(JF_QUEUE_AW)
   ) u_state_ram (
       .clk    (clk),
-      .wr_en  (e4_write || !init_done),
-      .wr_addr(init_done ? e4_queue : init_queue),
-      .wr_data(init_done ? e4_state_new : {STATE_W{1'b0}}),
-      .rd_en  (qm_e0_valid),
-      .rd_addr(qm_e0_queue),
+      .wr_en  (write_e4 || !init_done),
+      .wr_addr(init_done ? queue_e4 : init_queue),
+      .wr_data(init_done ? state_new_e4 : {STATE_W{1'b0}}),
+      .rd_en  (qm_valid_e0),
+      .rd_addr(qm_queue_e0),
       .rd_data(state_rd_data)
   );
 
@@ -195,121 +195,121 @@ module jf_rank (
   // E1 : policy state read, bypass of the write made during E0
   // ==========================================================================
 
-  reg                    e1_valid;
-  reg  [JF_QUEUE_AW-1:0] e1_queue;
-  reg  [   JF_LEN_W-1:0] e1_len;
-  reg  [ JF_HRANK_W-1:0] e1_hrank;
-  reg  [  JF_WKEY_W-1:0] e1_tick;
-  reg                    e1_bypass;
-  reg  [    STATE_W-1:0] e1_bypass_state;
+  reg                    valid_e1;
+  reg  [JF_QUEUE_AW-1:0] queue_e1;
+  reg  [   JF_LEN_W-1:0] len_e1;
+  reg  [ JF_HRANK_W-1:0] hrank_e1;
+  reg  [  JF_WKEY_W-1:0] tick_e1;
+  reg                    bypass_e1;
+  reg  [    STATE_W-1:0] bypass_state_e1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e1_valid  <= 1'b0;
-      e1_bypass <= 1'b0;
+      valid_e1  <= 1'b0;
+      bypass_e1 <= 1'b0;
     end else begin
-      e1_valid  <= qm_e0_valid;
-      e1_bypass <= e4_write && (e4_queue == qm_e0_queue);
+      valid_e1  <= qm_valid_e0;
+      bypass_e1 <= write_e4 && (queue_e4 == qm_queue_e0);
     end
   end
 
   always @(posedge clk) begin
-    e1_queue        <= qm_e0_queue;
-    e1_len          <= qm_e0_len;
-    e1_hrank        <= qm_e0_hrank;
-    e1_tick         <= qm_e0_tick;
-    e1_bypass_state <= e4_state_new;
+    queue_e1        <= qm_queue_e0;
+    len_e1          <= qm_len_e0;
+    hrank_e1        <= qm_hrank_e0;
+    tick_e1         <= qm_tick_e0;
+    bypass_state_e1 <= state_new_e4;
   end
 
-  wire [STATE_W-1:0] e1_state = e1_bypass ? e1_bypass_state : state_rd_data;
+  wire [STATE_W-1:0] state_e1 = bypass_e1 ? bypass_state_e1 : state_rd_data;
 
   // ==========================================================================
   // E2 : WFQ product, EDF deadline, SRPT units
   // ==========================================================================
 
-  reg                    e2_valid;
-  reg  [JF_QUEUE_AW-1:0] e2_queue;
-  reg  [   JF_LEN_W-1:0] e2_len;
-  reg  [ JF_HRANK_W-1:0] e2_hrank;
-  reg  [  JF_WKEY_W-1:0] e2_tick;
-  reg  [    STATE_W-1:0] e2_state;
+  reg                    valid_e2;
+  reg  [JF_QUEUE_AW-1:0] queue_e2;
+  reg  [   JF_LEN_W-1:0] len_e2;
+  reg  [ JF_HRANK_W-1:0] hrank_e2;
+  reg  [  JF_WKEY_W-1:0] tick_e2;
+  reg  [    STATE_W-1:0] state_e2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e2_valid <= 1'b0;
+      valid_e2 <= 1'b0;
     end else begin
-      e2_valid <= e1_valid;
+      valid_e2 <= valid_e1;
     end
   end
 
   always @(posedge clk) begin
-    e2_queue <= e1_queue;
-    e2_len   <= e1_len;
-    e2_hrank <= e1_hrank;
-    e2_tick  <= e1_tick;
-    e2_state <= (e4_write && (e4_queue == e1_queue)) ? e4_state_new : e1_state;
+    queue_e2 <= queue_e1;
+    len_e2   <= len_e1;
+    hrank_e2 <= hrank_e1;
+    tick_e2  <= tick_e1;
+    state_e2 <= (write_e4 && (queue_e4 == queue_e1)) ? state_new_e4 : state_e1;
   end
 
-  wire [PRODUCT_W-1:0] e2_product = e2_len * qm_e2_cost;
-  wire [PRODUCT_W-1:0] e2_offset = e2_product >> regs_wfq_shift;
-  wire [JF_WKEY_W-1:0] e2_deadline = e2_tick + {{(JF_WKEY_W - JF_BUDGET_W) {1'b0}}, qm_e2_budget};
-  wire [JF_UNITS_W-1:0] e2_units = {1'b0, e2_len[JF_LEN_W-1:TICK_LSB]} +
-       {{(JF_UNITS_W - 1) {1'b0}}, |e2_len[TICK_LSB-1:0]};
+  wire [PRODUCT_W-1:0] product_e2 = len_e2 * qm_cost_e2;
+  wire [PRODUCT_W-1:0] offset_e2 = product_e2 >> regs_wfq_shift;
+  wire [JF_WKEY_W-1:0] deadline_e2 = tick_e2 + {{(JF_WKEY_W - JF_BUDGET_W) {1'b0}}, qm_budget_e2};
+  wire [JF_UNITS_W-1:0] units_e2 = {1'b0, len_e2[JF_LEN_W-1:TICK_LSB]} +
+       {{(JF_UNITS_W - 1) {1'b0}}, |len_e2[TICK_LSB-1:0]};
 
   // ==========================================================================
   // E3 : both candidates, late pick of the E4 write of the same queue
   // ==========================================================================
 
-  reg                    e3_valid;
-  reg  [JF_QUEUE_AW-1:0] e3_queue;
-  reg  [ JF_HRANK_W-1:0] e3_hrank;
-  reg  [ JF_CLASS_W-1:0] e3_class;
-  reg  [  PRODUCT_W-1:0] e3_offset;
-  reg  [  JF_WKEY_W-1:0] e3_deadline;
-  reg  [ JF_UNITS_W-1:0] e3_units;
-  reg  [    STATE_W-1:0] e3_state;
-  reg                    e3_same;
+  reg                    valid_e3;
+  reg  [JF_QUEUE_AW-1:0] queue_e3;
+  reg  [ JF_HRANK_W-1:0] hrank_e3;
+  reg  [ JF_CLASS_W-1:0] class_e3;
+  reg  [  PRODUCT_W-1:0] offset_e3;
+  reg  [  JF_WKEY_W-1:0] deadline_e3;
+  reg  [ JF_UNITS_W-1:0] units_e3;
+  reg  [    STATE_W-1:0] state_e3;
+  reg                    same_e3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e3_valid <= 1'b0;
-      e3_same  <= 1'b0;
+      valid_e3 <= 1'b0;
+      same_e3  <= 1'b0;
     end else begin
-      e3_valid <= e2_valid;
-      e3_same  <= e2_valid && e3_valid && (e2_queue == e3_queue);
+      valid_e3 <= valid_e2;
+      same_e3  <= valid_e2 && valid_e3 && (queue_e2 == queue_e3);
     end
   end
 
   always @(posedge clk) begin
-    e3_queue    <= e2_queue;
-    e3_hrank    <= e2_hrank;
-    e3_class    <= qm_e2_class;
-    e3_offset   <= e2_offset;
-    e3_deadline <= e2_deadline;
-    e3_units    <= e2_units;
-    e3_state    <= (e4_write && (e4_queue == e2_queue)) ? e4_state_new : e2_state;
+    queue_e3    <= queue_e2;
+    hrank_e3    <= hrank_e2;
+    class_e3    <= qm_class_e2;
+    offset_e3   <= offset_e2;
+    deadline_e3 <= deadline_e2;
+    units_e3    <= units_e2;
+    state_e3    <= (write_e4 && (queue_e4 == queue_e2)) ? state_new_e4 : state_e2;
   end
 
   // Host rank unwrapped against the base
-  wire [   JF_KEY_W-1:0] host_delta = e3_hrank - rank_base_w[JF_KEY_W-1:0];
-  wire                   host_carry = e3_hrank < rank_base_w[JF_KEY_W-1:0];
+  wire [   JF_KEY_W-1:0] host_delta = hrank_e3 - rank_base_w[JF_KEY_W-1:0];
+  wire                   host_carry = hrank_e3 < rank_base_w[JF_KEY_W-1:0];
   wire [    UPPER_W-1:0] base_upper = rank_base_w[JF_WKEY_W-1:JF_KEY_W];
   wire [    UPPER_W-1:0] host_upper = (host_delta[JF_KEY_W-1] == host_carry) ? base_upper :
                                       host_carry ? base_upper + 1'b1 : base_upper - 1'b1;
-  wire [  JF_WKEY_W-1:0] host_rank = {host_upper, e3_hrank};
+  wire [  JF_WKEY_W-1:0] host_rank = {host_upper, hrank_e3};
 
-  wire [JF_WROUND_W-1:0] class_base = rank_sp_rb[e3_class*JF_WROUND_W+:JF_WROUND_W];
-  wire [  JF_WKEY_W-1:0] wfq_start = rank_base_w + {{(JF_WKEY_W - PRODUCT_W) {1'b0}}, e3_offset};
+  wire [JF_WROUND_W-1:0] class_base = rank_sp_rb[class_e3*JF_WROUND_W+:JF_WROUND_W];
+  wire [  JF_WKEY_W-1:0] wfq_start = rank_base_w + {{(JF_WKEY_W - PRODUCT_W) {1'b0}}, offset_e3};
   wire [JF_WROUND_W-1:0] sp_round = class_base + 1'b1;
 
   reg  [  JF_WKEY_W-1:0] head_rank;
 
   always @(*) begin
     case (regs_policy)
-      JF_POL_SP:   head_rank = {e3_class, sp_round};
+      JF_POL_SP:   head_rank = {class_e3, sp_round};
       JF_POL_WFQ:  head_rank = wfq_start;
-      JF_POL_EDF:  head_rank = e3_deadline;
-      JF_POL_SRPT: head_rank = {{(JF_WKEY_W - JF_UNITS_W) {1'b0}}, e3_units};
+      JF_POL_EDF:  head_rank = deadline_e3;
+      JF_POL_SRPT: head_rank = {{(JF_WKEY_W - JF_UNITS_W) {1'b0}}, units_e3};
       default:     head_rank = host_rank;
     endcase
   end
@@ -347,63 +347,63 @@ module jf_rank (
     end
   endfunction
 
-  wire [STATE_W-1:0] e4_state_head;
-  wire [STATE_W-1:0] e4_state_back;
+  wire [STATE_W-1:0] state_head_e4;
+  wire [STATE_W-1:0] state_back_e4;
 
   // One candidate per policy state the beat may see: its own, or the E4 beat
   // of the same queue committing as a head arrival or behind others. The
   // E4 outcome is known late in the cycle, so all three are computed.
   wire [JF_WKEY_W-1:0] back_own = backlog_rank(
-      regs_policy, e3_state, rank_base_w, wfq_start, e3_offset, e3_class, class_base, head_rank
+      regs_policy, state_e3, rank_base_w, wfq_start, offset_e3, class_e3, class_base, head_rank
   );
   wire [JF_WKEY_W-1:0] back_after_head = backlog_rank(
-      regs_policy, e4_state_head, rank_base_w, wfq_start, e3_offset, e3_class, class_base, head_rank
+      regs_policy, state_head_e4, rank_base_w, wfq_start, offset_e3, class_e3, class_base, head_rank
   );
   wire [JF_WKEY_W-1:0] back_after_back = backlog_rank(
-      regs_policy, e4_state_back, rank_base_w, wfq_start, e3_offset, e3_class, class_base, head_rank
+      regs_policy, state_back_e4, rank_base_w, wfq_start, offset_e3, class_e3, class_base, head_rank
   );
 
-  wire e3_follow = e3_same && e4_write;
+  wire follow_e3 = same_e3 && write_e4;
 
   // ==========================================================================
   // E4 : pick by head_pre, policy state write
   // ==========================================================================
 
-  reg e4_valid;
-  reg [JF_WKEY_W-1:0] e4_head_rank;
-  reg [JF_WKEY_W-1:0] e4_back_rank;
-  reg [STATE_W-1:0] e4_state;
+  reg valid_e4;
+  reg [JF_WKEY_W-1:0] head_rank_e4;
+  reg [JF_WKEY_W-1:0] back_rank_e4;
+  reg [STATE_W-1:0] state_e4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e4_valid <= 1'b0;
+      valid_e4 <= 1'b0;
     end else begin
-      e4_valid <= e3_valid;
+      valid_e4 <= valid_e3;
     end
   end
 
   always @(posedge clk) begin
-    e4_queue     <= e3_queue;
-    e4_head_rank <= head_rank;
-    e4_back_rank <= !e3_follow ? back_own : qm_e4_head_pre ? back_after_head : back_after_back;
-    e4_state     <= e3_follow ? e4_state_new : e3_state;
+    queue_e4     <= queue_e3;
+    head_rank_e4 <= head_rank;
+    back_rank_e4 <= !follow_e3 ? back_own : qm_head_pre_e4 ? back_after_head : back_after_back;
+    state_e4     <= follow_e3 ? state_new_e4 : state_e3;
   end
 
-  assign rank_e4_wkey = qm_e4_head_pre ? e4_head_rank : e4_back_rank;
+  assign rank_wkey_e4 = qm_head_pre_e4 ? head_rank_e4 : back_rank_e4;
 
-  wire [  JF_WKEY_W-1:0] e4_finish = e4_state[FINISH_LSB+:JF_WKEY_W];
-  wire [JF_WROUND_W-1:0] e4_round = e4_state[ROUND_LSB+:JF_WROUND_W];
+  wire [  JF_WKEY_W-1:0] finish_e4 = state_e4[FINISH_LSB+:JF_WKEY_W];
+  wire [JF_WROUND_W-1:0] round_e4 = state_e4[ROUND_LSB+:JF_WROUND_W];
 
-  assign e4_state_head = {
-    sp_mode ? e4_head_rank[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W] : e4_round,
-    wfq_mode ? e4_head_rank : e4_finish
+  assign state_head_e4 = {
+    sp_mode ? head_rank_e4[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W] : round_e4,
+    wfq_mode ? head_rank_e4 : finish_e4
   };
-  assign e4_state_back = {
-    sp_mode ? e4_back_rank[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W] : e4_round,
-    wfq_mode ? e4_back_rank : e4_finish
+  assign state_back_e4 = {
+    sp_mode ? back_rank_e4[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W] : round_e4,
+    wfq_mode ? back_rank_e4 : finish_e4
   };
-  assign e4_state_new = qm_e4_head_pre ? e4_state_head : e4_state_back;
+  assign state_new_e4 = qm_head_pre_e4 ? state_head_e4 : state_back_e4;
 
-  assign e4_write = e4_valid && qm_e4_valid && qm_e4_commit;
+  assign write_e4 = valid_e4 && qm_valid_e4 && qm_commit_e4;
 
 endmodule

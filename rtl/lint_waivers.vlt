@@ -22,7 +22,7 @@ lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: '
 // The rank engine takes only the EDF tick bits of the enqueue time, and the
 // tracker takes the index and rank of a next word but its head units from the
 // payload length, so the other bits of these buses stay open at the top level.
-lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Bits of signal are not used: 'qm_e0_time'*"
+lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Bits of signal are not used: 'qm_time_e0'*"
 lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Bits of signal are not used: 'qm_la_next'*"
 lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Bits of signal are not used: 'qm_cmt_link_next'*"
 

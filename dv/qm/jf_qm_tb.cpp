@@ -478,7 +478,7 @@ void Bench::drive_early() {
   d.aft_dec_last   = 0;
   d.aft_dec_deq    = 0;
   d.aft_la_valid   = 0;
-  d.rank_e4_wkey   = 0;
+  d.rank_wkey_e4   = 0;
   d.eval();
 }
 
@@ -494,16 +494,16 @@ void Bench::decide() {
   if (!slots_.empty() && slots_.front().take + kCommitDelay == now_) {
     const Slot &s = slots_.front();
     if (s.kind == Slot::kBeat) {
-      d.rank_e4_wkey = wkey_of(s.beat.id, d.qm_e4_head_pre);
+      d.rank_wkey_e4 = wkey_of(s.beat.id, d.qm_head_pre_e4);
     } else if (s.kind == Slot::kOp) {
       qm::OpResult r = model_.evaluate_op(s.op);
       disable_now_   = r.disable;
       disable_queue_ = s.op.queue;
     }
   }
-  if (static_cast<bool>(d.qm_e4_disable) != disable_now_ ||
-      (disable_now_ && d.qm_e4_disable_queue != disable_queue_)) {
-    fail("qm_e4_disable %d queue %d, expected %d queue %d", d.qm_e4_disable, d.qm_e4_disable_queue,
+  if (static_cast<bool>(d.qm_disable_e4) != disable_now_ ||
+      (disable_now_ && d.qm_disable_queue_e4 != disable_queue_)) {
+    fail("qm_disable_e4 %d queue %d, expected %d queue %d", d.qm_disable_e4, d.qm_disable_queue_e4,
          disable_now_, disable_queue_);
   }
 
@@ -587,7 +587,7 @@ void Bench::issue_pop() {
     n_fwd_link_++;
   }
   int dut_gen = static_cast<int>((enq >> 40) & 3);
-  bool dut_stale = (e.gen != dut_gen) || (d.qm_e4_disable && d.qm_e4_disable_queue == e.queue);
+  bool dut_stale = (e.gen != dut_gen) || (d.qm_disable_e4 && d.qm_disable_queue_e4 == e.queue);
 
   pop_ = model_.evaluate_pop(e.queue, e.gen, disable_now_ && disable_queue_ == e.queue);
   if (dut_stale != pop_.stale) {
@@ -663,17 +663,17 @@ void Bench::check_e0() {
   for (const Slot &s : slots_) {
     if (s.take + 1 != now_) continue;
     bool beat = s.kind == Slot::kBeat;
-    if (static_cast<bool>(d.qm_e0_valid) != beat) fail("qm_e0_valid %d for slot kind %d", d.qm_e0_valid, s.kind);
+    if (static_cast<bool>(d.qm_valid_e0) != beat) fail("qm_valid_e0 %d for slot kind %d", d.qm_valid_e0, s.kind);
     if (beat) {
       uint64_t t = (s.take * 3 + 17) & 0xFFFFFFFFFFFFull;
-      if (d.qm_e0_queue != (s.beat.queue & (kQueues - 1)) || d.qm_e0_len != s.beat.length ||
-          d.qm_e0_hrank != s.beat.hrank || d.qm_e0_time != t) {
+      if (d.qm_queue_e0 != (s.beat.queue & (kQueues - 1)) || d.qm_len_e0 != s.beat.length ||
+          d.qm_hrank_e0 != s.beat.hrank || d.qm_time_e0 != t) {
         fail("E0 fields of beat %" PRIu64, s.beat.id);
       }
     }
     return;
   }
-  if (d.qm_e0_valid) fail("qm_e0_valid with no slot");
+  if (d.qm_valid_e0) fail("qm_valid_e0 with no slot");
 }
 
 // Free entries at a commit in cycle c, counting every return before c, and
@@ -700,7 +700,7 @@ void Bench::evaluate_commit() {
   const int iw = kDescs == 32 ? 5 : 15;
   cw_.valid = false;
   if (slots_.empty() || slots_.front().take + kCommitDelay != now_) {
-    if (d.qm_e4_valid || d.qm_status_valid || d.qm_qop_commit || d.qm_drop_valid || d.qm_flush_valid ||
+    if (d.qm_valid_e4 || d.qm_status_valid || d.qm_qop_commit || d.qm_drop_valid || d.qm_flush_valid ||
         d.qm_cmt_valid || d.qm_cmt_link_valid) {
       fail("commit outputs with no slot in E4");
     }
@@ -730,7 +730,7 @@ void Bench::evaluate_commit() {
       printf("%" PRIu64 " commit beat %" PRIu64 " status %d head_pre %d fifo %zu gen %d\n", now_, b.id, status,
              r.head_pre, model_.queue(b.queue).fifo.size(), model_.queue(b.queue).gen);
     }
-    if (!d.qm_e4_valid || !d.qm_status_valid || d.qm_status_code != status) {
+    if (!d.qm_valid_e4 || !d.qm_status_valid || d.qm_status_code != status) {
       fail("beat %" PRIu64 " queue %u: status %d valid %d, expected %d", b.id, b.queue, d.qm_status_code,
            d.qm_status_valid, status);
       if (getenv("QM_DEBUG")) {
@@ -739,9 +739,9 @@ void Bench::evaluate_commit() {
         for (const auto &r : returns_) printf("  return at %" PRIu64 " kind %d\n", r.first, r.second);
       }
     }
-    if (static_cast<bool>(d.qm_e4_commit) != (status == qm::kAccept)) fail("qm_e4_commit %d", d.qm_e4_commit);
-    if (r.status != qm::kBadQueue && static_cast<bool>(d.qm_e4_head_pre) != r.head_pre) {
-      fail("beat %" PRIu64 " queue %u: head_pre %d, expected %d", b.id, b.queue, d.qm_e4_head_pre, r.head_pre);
+    if (static_cast<bool>(d.qm_commit_e4) != (status == qm::kAccept)) fail("qm_commit_e4 %d", d.qm_commit_e4);
+    if (r.status != qm::kBadQueue && static_cast<bool>(d.qm_head_pre_e4) != r.head_pre) {
+      fail("beat %" PRIu64 " queue %u: head_pre %d, expected %d", b.id, b.queue, d.qm_head_pre_e4, r.head_pre);
     }
     n_beats_[status]++;
 
@@ -795,7 +795,7 @@ void Bench::evaluate_commit() {
   }
 
   // Register operation or recheck
-  if (d.qm_status_valid || d.qm_e4_valid) fail("beat outputs with an operation");
+  if (d.qm_status_valid || d.qm_valid_e4) fail("beat outputs with an operation");
   qm::OpResult r;
   int queue  = s.op.queue;
   int field  = qm::kRecheck;
@@ -975,9 +975,9 @@ void Bench::check_and_apply() {
   for (Slot &s : slots_) {
     if (s.take + 3 == now_ && s.kind == Slot::kBeat) {
       s.e2_seen   = true;
-      s.e2_class  = d.qm_e2_class;
-      s.e2_cost   = d.qm_e2_cost;
-      s.e2_budget = d.qm_e2_budget;
+      s.e2_class  = d.qm_class_e2;
+      s.e2_cost   = d.qm_cost_e2;
+      s.e2_budget = d.qm_budget_e2;
     }
   }
 

@@ -395,8 +395,8 @@ void Bench::tick() {
 
 void Bench::do_reset(int cycles) {
   top_->rst_n = 0;
-  top_->qm_e0_valid = 0;
-  top_->qm_e4_valid = 0;
+  top_->qm_valid_e0 = 0;
+  top_->qm_valid_e4 = 0;
   top_->tree_op_valid = 0;
   top_->tree_empty = 1;
   top_->tree_first_valid = 0;
@@ -461,21 +461,21 @@ void Bench::drive_beats(bool allow_beats) {
   pipe_[0] = (allow_beats && chance(75)) ? make_beat() : Beat();
 
   const Beat &b0 = pipe_[0];
-  top_->qm_e0_valid = b0.valid;
-  top_->qm_e0_queue = b0.valid ? b0.queue : rnd(kQueues);
-  top_->qm_e0_len = b0.len;
-  top_->qm_e0_hrank = b0.hrank;
-  top_->qm_e0_time = b0.time & 0xFFFFFFFFFFFFull;
+  top_->qm_valid_e0 = b0.valid;
+  top_->qm_queue_e0 = b0.valid ? b0.queue : rnd(kQueues);
+  top_->qm_len_e0 = b0.len;
+  top_->qm_hrank_e0 = b0.hrank;
+  top_->qm_time_e0 = b0.time & 0xFFFFFFFFFFFFull;
 
   const Beat &b2 = pipe_[2];
-  top_->qm_e2_class = b2.valid ? b2.cls : rnd(8);
-  top_->qm_e2_cost = b2.valid ? b2.cost : rnd(65536);
-  top_->qm_e2_budget = b2.valid ? b2.budget : rnd(65536);
+  top_->qm_class_e2 = b2.valid ? b2.cls : rnd(8);
+  top_->qm_cost_e2 = b2.valid ? b2.cost : rnd(65536);
+  top_->qm_budget_e2 = b2.valid ? b2.budget : rnd(65536);
 
   const Beat &b4 = pipe_[4];
-  top_->qm_e4_valid = b4.valid;
-  top_->qm_e4_commit = b4.valid && b4.commit;
-  top_->qm_e4_head_pre = b4.valid ? b4.head : chance(50);
+  top_->qm_valid_e4 = b4.valid;
+  top_->qm_commit_e4 = b4.valid && b4.commit;
+  top_->qm_head_pre_e4 = b4.valid ? b4.head : chance(50);
 }
 
 uint32_t Bench::pick_enter_wkey() {
@@ -778,7 +778,7 @@ void Bench::step(bool allow_beats, bool drain) {
     uint32_t want = rank_model(policy_, shift_, b4, win_prev_, qs, &round);
     stats.rank_checks++;
     stats.rank_by_policy[policy_]++;
-    if (top_->rank_e4_wkey != want) error("rank_e4_wkey", top_->rank_e4_wkey, want);
+    if (top_->rank_wkey_e4 != want) error("rank_wkey_e4", top_->rank_wkey_e4, want);
     if (policy_ == kWfq && !b4.head && want - win_prev_.base > kSpan &&
         want - win_prev_.base < 0x80000000u) {
       stats.deep_wfq++;

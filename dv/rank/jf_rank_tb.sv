@@ -7,18 +7,18 @@ module jf_rank_tb (
     rst_n,
     regs_policy,
     regs_wfq_shift,
-    qm_e0_valid,
-    qm_e0_queue,
-    qm_e0_len,
-    qm_e0_hrank,
-    qm_e0_time,
-    qm_e2_class,
-    qm_e2_cost,
-    qm_e2_budget,
-    qm_e4_valid,
-    qm_e4_commit,
-    qm_e4_head_pre,
-    rank_e4_wkey,
+    qm_valid_e0,
+    qm_queue_e0,
+    qm_len_e0,
+    qm_hrank_e0,
+    qm_time_e0,
+    qm_class_e2,
+    qm_cost_e2,
+    qm_budget_e2,
+    qm_valid_e4,
+    qm_commit_e4,
+    qm_head_pre_e4,
+    rank_wkey_e4,
     tree_op_valid,
     tree_op_ready,
     tree_op_kind,
@@ -61,18 +61,18 @@ module jf_rank_tb (
   input  logic [                 3:0] regs_wfq_shift;
 
   // Enqueue pipeline
-  input  logic                        qm_e0_valid;
-  input  logic [     JF_QUEUE_AW-1:0] qm_e0_queue;
-  input  logic [        JF_LEN_W-1:0] qm_e0_len;
-  input  logic [      JF_HRANK_W-1:0] qm_e0_hrank;
-  input  logic [       JF_TIME_W-1:0] qm_e0_time;
-  input  logic [      JF_CLASS_W-1:0] qm_e2_class;
-  input  logic [       JF_COST_W-1:0] qm_e2_cost;
-  input  logic [     JF_BUDGET_W-1:0] qm_e2_budget;
-  input  logic                        qm_e4_valid;
-  input  logic                        qm_e4_commit;
-  input  logic                        qm_e4_head_pre;
-  output logic [       JF_WKEY_W-1:0] rank_e4_wkey;
+  input  logic                        qm_valid_e0;
+  input  logic [     JF_QUEUE_AW-1:0] qm_queue_e0;
+  input  logic [        JF_LEN_W-1:0] qm_len_e0;
+  input  logic [      JF_HRANK_W-1:0] qm_hrank_e0;
+  input  logic [       JF_TIME_W-1:0] qm_time_e0;
+  input  logic [      JF_CLASS_W-1:0] qm_class_e2;
+  input  logic [       JF_COST_W-1:0] qm_cost_e2;
+  input  logic [     JF_BUDGET_W-1:0] qm_budget_e2;
+  input  logic                        qm_valid_e4;
+  input  logic                        qm_commit_e4;
+  input  logic                        qm_head_pre_e4;
+  output logic [       JF_WKEY_W-1:0] rank_wkey_e4;
 
   // Tree operations, with the entering rank clamped as in the tracker
   input  logic                        tree_op_valid;
@@ -161,18 +161,18 @@ module jf_rank_tb (
       .rst_n           (rst_n),
       .regs_policy     (regs_policy),
       .regs_wfq_shift  (regs_wfq_shift),
-      .qm_e0_valid     (qm_e0_valid),
-      .qm_e0_queue     (qm_e0_queue),
-      .qm_e0_len       (qm_e0_len),
-      .qm_e0_hrank     (qm_e0_hrank),
-      .qm_e0_tick      (qm_e0_time[JF_TICK_LSB+:JF_WKEY_W]),
-      .qm_e2_class     (qm_e2_class),
-      .qm_e2_cost      (qm_e2_cost),
-      .qm_e2_budget    (qm_e2_budget),
-      .qm_e4_valid     (qm_e4_valid),
-      .qm_e4_commit    (qm_e4_commit),
-      .qm_e4_head_pre  (qm_e4_head_pre),
-      .rank_e4_wkey    (rank_e4_wkey),
+      .qm_valid_e0     (qm_valid_e0),
+      .qm_queue_e0     (qm_queue_e0),
+      .qm_len_e0       (qm_len_e0),
+      .qm_hrank_e0     (qm_hrank_e0),
+      .qm_tick_e0      (qm_time_e0[JF_TICK_LSB+:JF_WKEY_W]),
+      .qm_class_e2     (qm_class_e2),
+      .qm_cost_e2      (qm_cost_e2),
+      .qm_budget_e2    (qm_budget_e2),
+      .qm_valid_e4     (qm_valid_e4),
+      .qm_commit_e4    (qm_commit_e4),
+      .qm_head_pre_e4  (qm_head_pre_e4),
+      .rank_wkey_e4    (rank_wkey_e4),
       .tree_op_valid   (tree_op_valid),
       .tree_op_ready   (tree_op_ready),
       .tree_op_kind    (tree_op_kind),

@@ -24,7 +24,7 @@ module jf_qm_chk (
     rcl_qop_count,
     qm_rcl_qop_ready,
     qm_status_valid,
-    qm_e4_disable,
+    qm_disable_e4,
     qm_push_valid,
     aft_free_valid,
     aft_free_index,
@@ -86,7 +86,7 @@ module jf_qm_chk (
   input logic [JF_COUNT_W-1:0]     rcl_qop_count;
   input logic                      qm_rcl_qop_ready;
   input logic                      qm_status_valid;
-  input logic                      qm_e4_disable;
+  input logic                      qm_disable_e4;
   input logic                      qm_push_valid;
   input logic                      aft_free_valid;
   input logic [IW-1:0]             aft_free_index;
@@ -210,7 +210,7 @@ module jf_qm_chk (
   ));
 
   a_disable_is_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) qm_e4_disable |-> qm_qop_commit);
+  assert property (@(posedge clk) disable iff (!rst_n) qm_disable_e4 |-> qm_qop_commit);
 
   // ==========================================================================
   // Pipeline slots
@@ -331,7 +331,7 @@ bind jf_qm jf_qm_chk u_qm_chk (
     .rcl_qop_count(rcl_qop_count),
     .qm_rcl_qop_ready(qm_rcl_qop_ready),
     .qm_status_valid(qm_status_valid),
-    .qm_e4_disable(qm_e4_disable),
+    .qm_disable_e4(qm_disable_e4),
     .qm_push_valid(qm_push_valid),
     .aft_free_valid(aft_free_valid),
     .aft_free_index(aft_free_index),

@@ -6,8 +6,8 @@ module jf_rank_chk (
     clk,
     rst_n,
     regs_policy,
-    qm_e4_valid,
-    e4_valid,
+    qm_valid_e4,
+    valid_e4,
     tree_op_valid,
     tree_op_ready,
     tree_op_kind,
@@ -29,8 +29,8 @@ module jf_rank_chk (
   input logic                     clk;
   input logic                     rst_n;
   input logic [  JF_POLICY_W-1:0] regs_policy;
-  input logic                     qm_e4_valid;
-  input logic                     e4_valid;
+  input logic                     qm_valid_e4;
+  input logic                     valid_e4;
   input logic                     tree_op_valid;
   input logic                     tree_op_ready;
   input logic [      JF_OP_W-1:0] tree_op_kind;
@@ -130,7 +130,7 @@ module jf_rank_chk (
   // ==========================================================================
 
   a_e4_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) e4_valid == qm_e4_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_e4 == qm_valid_e4);
 
   a_init_done_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(rank_init_done) || rank_init_done);
@@ -141,8 +141,8 @@ bind jf_rank jf_rank_chk u_rank_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .regs_policy     (regs_policy),
-    .qm_e4_valid     (qm_e4_valid),
-    .e4_valid        (e4_valid),
+    .qm_valid_e4     (qm_valid_e4),
+    .valid_e4        (valid_e4),
     .tree_op_valid   (tree_op_valid),
     .tree_op_ready   (tree_op_ready),
     .tree_op_kind    (tree_op_kind),
