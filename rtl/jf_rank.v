@@ -48,6 +48,7 @@ module jf_rank (
     rank_init_done
 );
 
+  // verilog_format: off
 `include "jf_params.vh"
 `include "jf_defs.vh"
 
@@ -87,19 +88,20 @@ module jf_rank (
   output wire [8*JF_WROUND_W-1:0]        rank_sp_rb;
   output wire [8*JF_WROUND_W-1:0]        rank_sp_rh;
   output wire [7:0]                      rank_sp_empty;
-  output wire [JF_WKEY_W-1:0]         rank_base_new;
-  output wire [JF_WKEY_W-1:0]         rank_base_old;
-  output wire                         rank_base_pick_old;
-  output wire [JF_WKEY_W-1:0]         rank_high_new;
-  output wire [JF_WKEY_W-1:0]         rank_high_old;
-  output wire                         rank_high_pick_old;
-  output wire [8*JF_WROUND_W-1:0]     rank_sp_rb_new;
-  output wire [8*JF_WROUND_W-1:0]     rank_sp_rb_old;
-  output wire [7:0]                   rank_sp_rb_pick_old;
-  output wire [8*JF_WROUND_W-1:0]     rank_sp_rh_new;
-  output wire [8*JF_WROUND_W-1:0]     rank_sp_rh_old;
-  output wire [7:0]                   rank_sp_rh_pick_old;
+  output wire [JF_WKEY_W-1:0]            rank_base_new;
+  output wire [JF_WKEY_W-1:0]            rank_base_old;
+  output wire                            rank_base_pick_old;
+  output wire [JF_WKEY_W-1:0]            rank_high_new;
+  output wire [JF_WKEY_W-1:0]            rank_high_old;
+  output wire                            rank_high_pick_old;
+  output wire [8*JF_WROUND_W-1:0]        rank_sp_rb_new;
+  output wire [8*JF_WROUND_W-1:0]        rank_sp_rb_old;
+  output wire [7:0]                      rank_sp_rb_pick_old;
+  output wire [8*JF_WROUND_W-1:0]        rank_sp_rh_new;
+  output wire [8*JF_WROUND_W-1:0]        rank_sp_rh_old;
+  output wire [7:0]                      rank_sp_rh_pick_old;
   output wire                            rank_init_done;
+// verilog_format: on
 
   // verilog_format: off
   localparam integer STATE_W    = JF_WKEY_W + JF_WROUND_W;
@@ -120,43 +122,43 @@ module jf_rank (
   // ==========================================================================
 
   jf_rank_window u_window (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .sp_mode          (sp_mode),
-      .tree_op_valid    (tree_op_valid),
-      .tree_op_ready    (tree_op_ready),
-      .tree_op_kind     (tree_op_kind),
-      .tree_pop_entry   (tree_pop_entry),
-      .tree_first_valid (tree_first_valid),
-      .tree_first_entry (tree_first_entry),
-      .tree_first_young (tree_first_young),
-      .tree_empty       (tree_empty),
-      .enter_wkey       (aft_enter_wkey),
-      .base_w           (rank_base_w),
-      .high_w           (rank_high_w),
-      .sp_rb            (rank_sp_rb),
-      .sp_rh            (rank_sp_rh),
-      .sp_empty         (rank_sp_empty),
-      .base_new_w       (rank_base_new),
-      .base_old_w       (rank_base_old),
-      .base_pick_old    (rank_base_pick_old),
-      .high_new_w       (rank_high_new),
-      .high_old_w       (rank_high_old),
-      .high_pick_old    (rank_high_pick_old),
-      .sp_rb_new        (rank_sp_rb_new),
-      .sp_rb_old        (rank_sp_rb_old),
-      .sp_rb_pick_old   (rank_sp_rb_pick_old),
-      .sp_rh_new        (rank_sp_rh_new),
-      .sp_rh_old        (rank_sp_rh_old),
-      .sp_rh_pick_old   (rank_sp_rh_pick_old)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sp_mode         (sp_mode),
+      .tree_op_valid   (tree_op_valid),
+      .tree_op_ready   (tree_op_ready),
+      .tree_op_kind    (tree_op_kind),
+      .tree_pop_entry  (tree_pop_entry),
+      .tree_first_valid(tree_first_valid),
+      .tree_first_entry(tree_first_entry),
+      .tree_first_young(tree_first_young),
+      .tree_empty      (tree_empty),
+      .enter_wkey      (aft_enter_wkey),
+      .base_w          (rank_base_w),
+      .high_w          (rank_high_w),
+      .sp_rb           (rank_sp_rb),
+      .sp_rh           (rank_sp_rh),
+      .sp_empty        (rank_sp_empty),
+      .base_new_w      (rank_base_new),
+      .base_old_w      (rank_base_old),
+      .base_pick_old   (rank_base_pick_old),
+      .high_new_w      (rank_high_new),
+      .high_old_w      (rank_high_old),
+      .high_pick_old   (rank_high_pick_old),
+      .sp_rb_new       (rank_sp_rb_new),
+      .sp_rb_old       (rank_sp_rb_old),
+      .sp_rb_pick_old  (rank_sp_rb_pick_old),
+      .sp_rh_new       (rank_sp_rh_new),
+      .sp_rh_old       (rank_sp_rh_old),
+      .sp_rh_pick_old  (rank_sp_rh_pick_old)
   );
 
   // ==========================================================================
   // Policy state and initialization sweep
   // ==========================================================================
 
-  reg  [JF_QUEUE_AW-1:0] init_queue;
-  reg                    init_done;
+  reg [JF_QUEUE_AW-1:0] init_queue;
+  reg                   init_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,13 +197,13 @@ module jf_rank (
   // E1 : policy state read, bypass of the write made during E0
   // ==========================================================================
 
-  reg                    valid_e1;
-  reg  [JF_QUEUE_AW-1:0] queue_e1;
-  reg  [   JF_LEN_W-1:0] len_e1;
-  reg  [ JF_HRANK_W-1:0] hrank_e1;
-  reg  [  JF_WKEY_W-1:0] tick_e1;
-  reg                    bypass_e1;
-  reg  [    STATE_W-1:0] bypass_state_e1;
+  reg                   valid_e1;
+  reg [JF_QUEUE_AW-1:0] queue_e1;
+  reg [   JF_LEN_W-1:0] len_e1;
+  reg [ JF_HRANK_W-1:0] hrank_e1;
+  reg [  JF_WKEY_W-1:0] tick_e1;
+  reg                   bypass_e1;
+  reg [    STATE_W-1:0] bypass_state_e1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,7 +223,7 @@ module jf_rank (
     bypass_state_e1 <= state_new_e4;
   end
 
-  wire [STATE_W-1:0] state_e1 = bypass_e1 ? bypass_state_e1 : state_rd_data;
+  wire [    STATE_W-1:0] state_e1 = bypass_e1 ? bypass_state_e1 : state_rd_data;
 
   // ==========================================================================
   // E2 : WFQ product, EDF deadline, SRPT units
@@ -260,15 +262,15 @@ module jf_rank (
   // E3 : both candidates, late pick of the E4 write of the same queue
   // ==========================================================================
 
-  reg                    valid_e3;
-  reg  [JF_QUEUE_AW-1:0] queue_e3;
-  reg  [ JF_HRANK_W-1:0] hrank_e3;
-  reg  [ JF_CLASS_W-1:0] class_e3;
-  reg  [  PRODUCT_W-1:0] offset_e3;
-  reg  [  JF_WKEY_W-1:0] deadline_e3;
-  reg  [ JF_UNITS_W-1:0] units_e3;
-  reg  [    STATE_W-1:0] state_e3;
-  reg                    same_e3;
+  reg valid_e3;
+  reg [JF_QUEUE_AW-1:0] queue_e3;
+  reg [JF_HRANK_W-1:0] hrank_e3;
+  reg [JF_CLASS_W-1:0] class_e3;
+  reg [PRODUCT_W-1:0] offset_e3;
+  reg [JF_WKEY_W-1:0] deadline_e3;
+  reg [JF_UNITS_W-1:0] units_e3;
+  reg [STATE_W-1:0] state_e3;
+  reg same_e3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,18 +293,18 @@ module jf_rank (
   end
 
   // Host rank unwrapped against the base
-  wire [   JF_KEY_W-1:0] host_delta = hrank_e3 - rank_base_w[JF_KEY_W-1:0];
-  wire                   host_carry = hrank_e3 < rank_base_w[JF_KEY_W-1:0];
-  wire [    UPPER_W-1:0] base_upper = rank_base_w[JF_WKEY_W-1:JF_KEY_W];
+  wire [JF_KEY_W-1:0] host_delta = hrank_e3 - rank_base_w[JF_KEY_W-1:0];
+  wire host_carry = hrank_e3 < rank_base_w[JF_KEY_W-1:0];
+  wire [UPPER_W-1:0] base_upper = rank_base_w[JF_WKEY_W-1:JF_KEY_W];
   wire [    UPPER_W-1:0] host_upper = (host_delta[JF_KEY_W-1] == host_carry) ? base_upper :
                                       host_carry ? base_upper + 1'b1 : base_upper - 1'b1;
-  wire [  JF_WKEY_W-1:0] host_rank = {host_upper, hrank_e3};
+  wire [JF_WKEY_W-1:0] host_rank = {host_upper, hrank_e3};
 
   wire [JF_WROUND_W-1:0] class_base = rank_sp_rb[class_e3*JF_WROUND_W+:JF_WROUND_W];
-  wire [  JF_WKEY_W-1:0] wfq_start = rank_base_w + {{(JF_WKEY_W - PRODUCT_W) {1'b0}}, offset_e3};
+  wire [JF_WKEY_W-1:0] wfq_start = rank_base_w + {{(JF_WKEY_W - PRODUCT_W) {1'b0}}, offset_e3};
   wire [JF_WROUND_W-1:0] sp_round = class_base + 1'b1;
 
-  reg  [  JF_WKEY_W-1:0] head_rank;
+  reg [JF_WKEY_W-1:0] head_rank;
 
   always @(*) begin
     case (regs_policy)
