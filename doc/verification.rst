@@ -961,8 +961,7 @@ A few points are reached by unit tests only. The register testbench holds a
 per-queue read while a per-queue write takes the port, and the other way
 round (``jf_regs_axil``), which no top-level test does. The rank testbench reaches
 the carry of an SP round that wraps below its class base
-(``jf_rank_window``). The tree testbench offers an operation while the tree
-is not ready, which the tracker never does (``jf_tree``). The tiled RAM
+(``jf_rank_window``). The tiled RAM
 wrappers run only in ``ram_macro``, because the top-level builds use
 behavioral RAMs.
 
@@ -980,9 +979,9 @@ Exclusion             Code and reason
 ===================== ==========================================================
 macro models          ``rtl/lib/asap7/*.v``, simulation models of the ASAP7
                       macros, which layout replaces with the macros
-constant functions    functions of the RAM wrappers, ``jf_tree`` and
-                      ``jf_tree_level`` that are evaluated only while
-                      parameters are elaborated
+constant functions    functions of the RAM wrappers, ``jf_tree``,
+                      ``jf_tree_ff`` and ``jf_tree_level`` that are evaluated
+                      only while parameters are elaborated
 status default        the empty ``default`` of the status counters in
                       ``jf_regs``, because the queue manager drives only the
                       five response codes

@@ -410,7 +410,7 @@ module jf_tree_fv #(
   // ==========================================================================
 
   reach_middle_level :
-  cover property (@(posedge clk) disable iff (!rst_n) takes && u_tree.g_ff[1].moved);
+  cover property (@(posedge clk) disable iff (!rst_n) takes && u_tree.u_ff.g_ff[1].moved);
   reach_young_skip :
   cover property (@(posedge clk) disable iff (!rst_n) takes && first_young);
   reach_clamped_replace :
@@ -441,7 +441,7 @@ module jf_tree_fv #(
     cover property (@(posedge clk) disable iff (!rst_n) lower_link && upper_takes &&
                     upper_refills && u_tree.g_ram[1].stage_kind == JF_OP_PUSH);
     reach_forward_chain :
-    cover property (@(posedge clk) disable iff (!rst_n) takes && u_tree.g_ff[1].moved &&
+    cover property (@(posedge clk) disable iff (!rst_n) takes && u_tree.u_ff.g_ff[1].moved &&
                     u_tree.ahead_link && lower_link);
     reach_head_bypass_new :
     cover property (@(posedge clk) disable iff (!rst_n) upper_takes && upper_refills &&

@@ -15,7 +15,7 @@ wire [ FV_RAM_LEVELS-1:0] tree_level_idle;
 wire [FV_MIRROR_BITS-1:0] tree_mirror = `JF_FV_TREE.mirror;
 
 for (genvar k = 0; k < FV_FF; k++) begin : g_ff_tap
-  assign tree_ff_bus[fv_ff_offset(k)+:fv_nodes_at(k)*fv_node_width(k)] = `JF_FV_TREE.g_ff[k].nodes;
+  assign tree_ff_bus[fv_ff_offset(k)+:fv_nodes_at(k)*fv_node_width(k)] = `JF_FV_TREE.u_ff.g_ff[k].nodes;
 end
 
 for (genvar r = 0; r < FV_RAM_LEVELS; r++) begin : g_ram_tap

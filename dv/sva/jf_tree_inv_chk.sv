@@ -355,7 +355,7 @@ module jf_tree_inv_chk (
         wire empty;
 
         if (l < FF) begin : g_flops
-          assign word            = jf_tree.g_ff[l].nodes[i*NODE_W+:NODE_W];
+          assign word            = jf_tree.u_ff.g_ff[l].nodes[i*NODE_W+:NODE_W];
           assign empty           = 1'b0;
           assign node_checked[G] = 1'b1;
         end else begin : g_ram
@@ -500,6 +500,6 @@ bind jf_tree jf_tree_inv_chk u_tree_inv_chk (
     .tree_second_entry(tree_second_entry),
     .tree_count       (tree_count),
     .tree_empty       (tree_empty),
-    .root_nodes       (g_ff[0].nodes),
-    .child_nodes      (g_ff[1].nodes)
+    .root_nodes       (u_ff.g_ff[0].nodes),
+    .child_nodes      (u_ff.g_ff[1].nodes)
 );
