@@ -186,24 +186,24 @@ was not accepted.
 The whole block was synthesized and timed with ``make synth`` (Yosys and
 OpenSTA, full build with the RAMs on ASAP7 macros, slow corner, 2,778 ps,
 ideal clocks, no wires) on the RTL of this revision. The worst setup slack is
-+117.6 ps and no path fails. The design takes 424,566 cells and 825,356 um2,
-of which the tree takes 197,710 cells. The worst path ending in each unit is
++182.8 ps and no path fails. The design takes 424,466 cells and 825,341 um2,
+of which the tree takes 197,701 cells. The worst path ending in each unit is
 listed below.
 
 ========== ========== ==========================================================
 Unit       Slack (ps) Worst path ending in the unit
 ========== ========== ==========================================================
-jf_tree    +117.6     payload read of the candidate, SRPT backlog of the
+jf_tree    +182.8     payload read of the candidate, SRPT backlog of the
                       refill, forwarded-head compare and select, level 2 node
                       register
-jf_rank    +193.9     window register, pick and clamped rank of the refill,
+jf_rank    +224.9     window register, pick and clamped rank of the refill,
                       SP class live count
 jf_deq     +786.6     ``mac_credit_count`` input, grant register
-jf_regs    +1,087.7   window register, clamp outcome of the refill, clamp
+jf_regs    +1,120.2   push FIFO read pointer, clamp outcome of the push, clamp
                       counter event register
 jf_qm      +1,345.2   root register, candidate select, next-word read address
-jf_aft     +1,393.5   dequeue state read, head table write enable
-jf_reclaim +1,433.7   decision bus register, held entry count
+jf_aft     +1,392.1   payload read, new dequeue state, dequeue replica write data
+jf_reclaim +1,538.4   decision bus register, held entry count
 outputs    +1,463.6   response FIFO pointer, ``m_rsp_tdata``
 ========== ========== ==========================================================
 
@@ -214,7 +214,7 @@ the refill decision and the level 2 node update take about 800 ps. What
 precedes the compare sets the margin. The refill key from the next-word read
 arrives at about 600 ps, and its clamp outcome, which takes a further sum,
 is applied after the select. The SRPT refill key arrives last, at about
-1,200 ps, because its low 15 bits come out of the three-operand backlog sum
+1,150 ps, because its low 15 bits come out of the three-operand backlog sum
 behind the payload read.
 The margin of about a tenth of the period that wires will need is therefore
 not yet reached on these paths.

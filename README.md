@@ -91,8 +91,8 @@ with the make target that measured it.
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out) | `make coverage` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
 | bounded proofs of the tree and the block, small size | every job | 12 of 12 passed | `make formal` |
-| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +117.6 ps | `make synth` |
-| cells and area, full size with ASAP7 macros | none | 424,566 cells, 825,356 um2 | `make synth` |
+| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +182.8 ps | `make synth` |
+| cells and area, full size with ASAP7 macros | none | 424,466 cells, 825,341 um2 | `make synth` |
 
 ## Known issues
 
@@ -100,11 +100,11 @@ with the make target that measured it.
   9.3 % for an ideal EDF wire, 1.5 points apart against a target of 0.5
   (`fidelity_edf`, run as a known failure). The gap moves between 0.0 and 2.1
   points with the offered load, one packet being 0.1 point.
-- The clock is met before placement with +117.6 ps (`make synth`), short of
+- The clock is met before placement with +182.8 ps (`make synth`), short of
   the margin of about 280 ps, a tenth of the period, that wires are expected
   to take. The worst path runs from the payload read of the pop candidate
   through the SRPT backlog of the refill to a level-2 register of the tree.
-  The worst path of the rank engine (+193.9 ps) runs from the window
+  The worst path of the rank engine (+224.9 ps) runs from the window
   registers through the refill's clamped rank to the SP class counts.
 - The full-size design has not been placed and routed. The reduced-size
   build synthesizes to 77,875 cells, too large to route on this machine, so
