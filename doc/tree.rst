@@ -213,8 +213,8 @@ compared with the forwarded heads (about 350 ps), the head is selected (about
 the refill decision and the level 2 node update take about 800 ps. What
 precedes the compare sets the margin. The refill key from the next-word read
 arrives at about 600 ps, and its clamp outcome, which takes a further sum,
-is applied after the select. The SRPT refill key arrives last, at about
-1,150 ps, because its low 15 bits come out of the three-operand backlog sum
-behind the payload read.
+is applied after the select. The SRPT refill key arrives last, because its
+low 15 bits come out of the three-operand backlog sum behind the payload
+read.
 The margin of about a tenth of the period that wires will need is therefore
 not yet reached on these paths.
