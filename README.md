@@ -98,8 +98,8 @@ with the make target that measured it.
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out) | `make coverage` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
 | bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 16 of 16 passed, not all in one run | `make formal` |
-| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +117.6 ps | `make synth` |
-| cells and area, full size with ASAP7 macros | none | 424,566 cells, 825,356 um2 | `make synth` |
+| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +182.8 ps | `make synth` |
+| cells and area, full size with ASAP7 macros | none | 424,466 cells, 825,341 um2 | `make synth` |
 | synthesized netlist of the reduced-size build (86,101 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 9 minutes for the whole target from an empty build directory | `make gls` |
 | same netlist from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown | `make gls` |
 
@@ -115,11 +115,11 @@ with the make target that measured it.
   the gap moves between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads
   1.43 and 1.6, and the fidelity workload gives the largest. One packet is
   0.1 point.
-- The clock is met before placement with +117.6 ps (`make synth`), short of
+- The clock is met before placement with +182.8 ps (`make synth`), short of
   the margin of about 280 ps, a tenth of the period, that wires are expected
   to take. The worst path runs from the payload read of the pop candidate
   through the SRPT backlog of the refill to a level-2 register of the tree.
-  The worst path of the rank engine (+193.9 ps) runs from the window
+  The worst path of the rank engine (+224.9 ps) runs from the window
   registers through the refill's clamped rank to the SP class counts.
 - The full-size design has not been placed and routed. The reduced-size
   build synthesizes to 77,875 cells, too large to route on this machine, so
