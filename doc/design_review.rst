@@ -150,19 +150,19 @@ only. The findings are listed below.
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
 == ============================================ ======== ========================================== ===================================
-1  Testing a key against both registers of a    serious  The pick of the pair, which reads           tr1_window_far_key, for the global
-   lazy window pair and taking either result             registers only, selects the sign bit of    window. The SP form is not reached
-   is wrong for keys about 2^31 away: with               the register that the pair resolves to.    by a test, because SP rounds cannot
-   base pair (0x800, 0x1000) and high 0x1000,            The SP class windows use the same form.    be driven 2^28 apart at the ports.
-   the key 0x7FFF_8801 is clamped LOW instead
-   of HIGH and pops first
+1  Testing a key against both registers of a    serious  The pick of the pair, which reads           tr1_window_far_key and rank_full
+   lazy window pair and taking either result             registers only, selects the sign bit of    (which failed on the first form),
+   is wrong for keys about 2^31 away: with               the register that the pair resolves to.    global window only. SP rounds
+   base pair (0x800, 0x1000) and high 0x1000,            The SP class windows use the same form.    cannot be driven 2^28 apart at the
+   the key 0x7FFF_8801 is clamped LOW instead                                                       ports, so the SP form is not
+   of HIGH and pops first                                                                           reached by a test.
 2  A push clamp taken from flip-flops one cycle serious  The push head's outcome is computed in the tr2_window_move_push
    ahead misses a window move of the previous            cycle of the insert, from the push FIFO
    cycle: after a push of 0x8FFF over 0x1000,            head, against the window of that cycle.
    the next head 0x0100 enters unclamped and
    the live keys span more than 2^15
-3  The same-class flag of the late clamp        minor    The flag is set whenever the policy is not tr3_clamp_low_other_bits
-   override defined by the top key bits lets a           SP, and is class equality under SP only.
+3  The same-class flag of the late clamp        minor    The flag is set whenever the policy is not tr3_clamp_low_other_bits,
+   override defined by the top key bits lets a           SP, and is class equality under SP only.   tree_full
    LOW key outside SP sort behind 0x8100
 4  No timing budget after the change: by stage  serious  Timed by synthesis after every round of    ``make synth``, README
    estimates the SP refill path still misses             fixes, and the SRPT backlog path that
