@@ -45,7 +45,7 @@ help:
 	@echo "make elab    Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
 	@echo "make test    every self-checking test under dv/"
 	@echo "make synth   full-size synthesis and timing at the slow corner (long)"
-	@echo "make pnr     OpenROAD flow on the small build, PNR_TOP=<unit> for one unit (long)"
+	@echo "make pnr     OpenROAD flow on one unit, PNR_TOP=<unit> PNR_SIZE=small|full (long)"
 	@echo "Fragments under dv/ and formal/ add their own targets, such as make formal"
 
 # ============================================================================
@@ -225,22 +225,29 @@ $(SYNTH_DIR)/timing.rpt: $(SYNTH_DIR)/$(TOP).v syn/sta.tcl syn/jf_pifo.sdc
 	  || { tail -30 $(SYNTH_DIR)/sta.log; exit 1; }
 
 # ============================================================================
-# Layout, small build
+# Layout
 # ============================================================================
 
-# The small build is above the 40,000 cells that route in reasonable time and
-# memory, so PNR_TOP selects one unit (e.g. make pnr PNR_TOP=jf_tree). Every
-# unit has its own clk and rst_n, so the one SDC fits each of them.
+# PNR_SIZE selects the build: small (rtl/jf_pifo_small.f) or full
+# (rtl/jf_pifo.f). Both keep arrays above 4,096 bits on the ASAP7 macros.
+# Either build is above the 40,000 cells that route in reasonable time and
+# memory, so PNR_TOP selects one unit (e.g. make pnr PNR_TOP=jf_tree
+# PNR_SIZE=full). Every unit has its own clk and rst_n, so the one SDC fits
+# each of them.
 PNR_DIR    := $(BUILD)/pnr
 PNR_CORES  ?= 2
 PNR_TOP    ?= $(TOP)
+PNR_SIZE   ?= small
+PNR_RTL_F  := $(if $(filter full,$(PNR_SIZE)),$(RTL_F_FULL),$(RTL_F_SMALL))
 PNR_VARS   := DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
-              REPO_DIR=$(CURDIR) RTL_F=$(abspath $(RTL_F_SMALL)) NUM_CORES=$(PNR_CORES) \
-              PNR_TOP=$(PNR_TOP)
-PNR_REPORT := $(PNR_DIR)/reports/asap7/$(PNR_TOP)_small/base/jf_signoff.rpt
+              REPO_DIR=$(CURDIR) RTL_F=$(abspath $(PNR_RTL_F)) NUM_CORES=$(PNR_CORES) \
+              PNR_TOP=$(PNR_TOP) PNR_SIZE=$(PNR_SIZE)
+PNR_REPORT := $(PNR_DIR)/reports/asap7/$(PNR_TOP)_$(PNR_SIZE)/base/jf_signoff.rpt
 
 # The flow pipes its tools through tee, so the verdict is read from the report
 pnr:
+	@case "$(PNR_SIZE)" in full|small) ;; \
+	  *) echo "pnr: PNR_SIZE must be full or small"; exit 1;; esac
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_REPORT)
 	$(MAKE) -C $(FLOW_HOME) $(PNR_VARS) finish

@@ -1,12 +1,12 @@
 # ============================================================================
-# config.mk : OpenROAD flow settings for the small build
+# config.mk : OpenROAD flow settings for one unit
 # ============================================================================
 
-# REPO_DIR, RTL_F (the small file list) and PNR_TOP (the top level or one
-# unit) come from the top-level Makefile
+# REPO_DIR, RTL_F (the file list of the build), PNR_SIZE (small or full) and
+# PNR_TOP (the top level or one unit) come from the top-level Makefile
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(PNR_TOP)
-export DESIGN_NICKNAME = $(PNR_TOP)_small
+export DESIGN_NICKNAME = $(PNR_TOP)_$(PNR_SIZE)
 
 # File list: sources, include directories and defines, one -f level deep
 RTL_F_WORDS = $(shell cd $(REPO_DIR) && sed -e 's|//.*||' $(RTL_F) \
@@ -14,7 +14,7 @@ RTL_F_WORDS = $(shell cd $(REPO_DIR) && sed -e 's|//.*||' $(RTL_F) \
 in_repo = $(foreach path,$(1),$(if $(filter /%,$(path)),$(path),$(REPO_DIR)/$(path)))
 export VERILOG_FILES        = $(call in_repo,$(filter-out -f +% %.f,$(RTL_F_WORDS)))
 export VERILOG_INCLUDE_DIRS = $(call in_repo,$(patsubst +incdir+%,%,$(filter +incdir+%,$(RTL_F_WORDS))))
-export VERILOG_DEFINES      = $(addprefix -D ,$(sort JF_CFG_SMALL JF_ASAP7_MACROS \
+export VERILOG_DEFINES      = $(addprefix -D ,$(sort JF_ASAP7_MACROS \
   $(patsubst +define+%,%,$(filter +define+%,$(RTL_F_WORDS)))))
 export SDC_FILE             = $(REPO_DIR)/syn/jf_pifo.sdc
 
