@@ -46,20 +46,53 @@ if {![file exists $drc_file]} {
 puts $report "router DRC violations     $drc_count"
 
 # ----------------------------------------------------------------------------
+# Cells and area
+# ----------------------------------------------------------------------------
+
+# Logic cells and macros, without fill, tap and end-cap cells
+set cells  0
+set macros 0
+set area   0.0
+set dbu    [[ord::get_db_tech] getDbUnitsPerMicron]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  set type   [$master getType]
+  if {$type eq "BLOCK"} {
+    incr macros
+  } elseif {[string match CORE* $type] && $type ni {CORE_SPACER CORE_WELLTAP}} {
+    incr cells
+  } else {
+    continue
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts $report "standard cells            $cells"
+puts $report "macros                    $macros"
+puts $report [format "cell and macro area       %.1f um2" $area]
+
+# ----------------------------------------------------------------------------
 # Timing at both corners
 # ----------------------------------------------------------------------------
 
+# One path per group comes back (clock, asynchronous, ports), so the worst
+# is the smallest slack among them
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set path [lindex [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] 0]
-    if {$path eq ""} {
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst    $slack
+        set endpoint [get_full_name [get_property $path endpoint]]
+      }
+    }
+    if {$worst eq ""} {
       lappend failures "no $check path at $corner"
       puts $report [format "%-4s %-5s slack          -" $corner $check]
       continue
     }
-    set slack [get_property $path slack]
-    puts $report [format "%-4s %-5s slack   %8.1f ps" $corner $check $slack]
-    if {$slack < 0} {
+    puts $report [format "%-4s %-5s slack   %8.1f ps  %s" $corner $check $worst $endpoint]
+    if {$worst < 0} {
       lappend failures "negative $check slack at $corner"
     }
   }
