@@ -27,11 +27,11 @@ formal      Bounded SymbiYosys proofs of the tree and the whole block at small
 synth       Full-size synthesis and timing at the slow corner, after
             fan-out buffering and with ideal wires. Reports go to
             ``build/synth/``. Not part of continuous integration.
-pnr         The OpenROAD flow on the small build, or on one of its units
-            with ``PNR_TOP=<module>``. It checks that every net is routed,
-            that the router reports no DRC violation and that setup and
-            hold slack are positive at both corners. Not part of continuous
-            integration.
+pnr         The OpenROAD flow on one unit (``PNR_TOP=<module>``) of the
+            small or full build (``PNR_SIZE=small`` or ``full``). It checks
+            that every net is routed, that the router reports no DRC
+            violation and that setup and hold slack are 0 or more at both
+            corners (section 13). Not part of continuous integration.
 gls         Synthesis of the small build onto ASAP7 cells, two top-level
             tests of that netlist against the reference model in Verilator,
             and a reset of the netlist from unknown state in Icarus
@@ -1349,3 +1349,82 @@ tests, so the two tests do not reach every gate of the netlist.
 Both simulators run the cells with zero delay. The netlist that ``make pnr``
 places and routes, flattened and with its buffers and clock tree, has not
 been simulated.
+
+13 Layout
+=========
+
+``make pnr PNR_TOP=<unit>`` runs the OpenROAD flow from synthesis to the
+final report on one unit, because the whole block is far above the 40,000
+cells that route in reasonable time and memory on this machine (424,466
+cells at full size in ``make synth``). ``PNR_SIZE=small``, the default, reads
+``rtl/jf_pifo_small.f`` and ``PNR_SIZE=full`` reads ``rtl/jf_pifo.f``. Both
+define ``JF_ASAP7_MACROS``, so an array above 4,096 bits is tiled onto
+fakeregfile macros, which the flow's macro placer places. Every unit is laid
+out from the same config (``syn/config.mk``) and SDC (``syn/jf_pifo.sdc``):
+a 2,778 ps clock, and port delays of 30 percent of the period (maximum) and
+5 percent (minimum) on every data port. The config is the same for every
+unit and size, and the SDC sets no timing exception.
+
+``syn/pnr_check.tcl`` reads the final layout with its extracted parasitics
+and writes ``jf_signoff.rpt`` in the unit's report folder. The layout passes
+when every signal net of two or more pins carries wires, the router's DRC
+report lists no violation, and the worst setup and hold slack over every path
+group (clock, reset recovery and removal, ports) is 0 or more at the WC and
+BC corners. The report also counts standard cells (without fill and tap
+cells), macros and their area.
+
+13.1 Results
+------------
+
+The units below were laid out with ``make pnr PNR_CORES=4`` on a shared
+8-core machine, so the run times are long. Slack is in picoseconds.
+
+======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
+Unit    Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Run time   Result
+======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
+jf_qm   small 7240818 32,692 4,566.8  +568.0   +40.4   +1,030.2 +22.3   0   2 h 15 min pass
+jf_regs small ef01632 9,866  1,377.7  +1,561.6 +29.2   +1,759.2 +23.6   0   28 min     pass
+======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
+
+Both layouts were finished before the check took the worst slack over every
+path group, and their figures come from the current check run again on the
+finished layouts. The worst setup path of ``jf_qm`` ends at the
+``qm_qop_rdata`` output, whose budget is the 30 percent output delay. Both
+units have changed since those commits (renamed signals, and the AXI4-Lite
+port of ``jf_regs`` moved into ``jf_regs_axil``), so their layouts are to be
+repeated on the release RTL.
+
+``jf_tree``, ``jf_deq`` and ``jf_reclaim`` passed on an earlier RTL, with a
+check that read the slack of the first path group only, which can be the
+reset recovery group. Their figures were not kept, so they count as not
+signed off until they are laid out again. ``jf_rank`` and ``jf_aft`` have not
+been laid out.
+
+13.2 Full size
+--------------
+
+The full-size netlist of ``make synth`` at commit 5157bd5 gives the unit
+sizes below, with fan-out buffers and macros counted as cells. Every macro
+is a ``fakeregfile_128x64`` (8.36 by 33.6 um) except ten
+``fakeregfile_32x46`` in the tree. A unit of about 40,000 cells or fewer can
+be laid out at full size on this machine.
+
+=========== ======== ======= ==============================================
+Unit        Cells    Macros  Full-size layout
+=========== ======== ======= ==============================================
+jf_deq      4,256    0       fits, not run
+jf_reclaim  20,777   384     fits, not run
+jf_rank     29,515   128     fits, floorplan and macro placement only
+jf_regs     31,255   256     fits, not run
+jf_aft      41,742   384     at the limit, not run
+jf_qm       98,291   1,408   too large
+jf_tree     197,701  186     too large
+=========== ======== ======= ==============================================
+
+A trial of ``jf_rank`` with ``PNR_SIZE=full`` at commit edcc3a5 was taken
+to the end of the floorplan only. The flow synthesized 21,074 cells, 128 of
+them macros (35,955 um2), in a 313 by 313 um die at 40 percent
+utilization, and the macro placer put the macros in 24 columns in 5.5
+minutes. No unit has been placed and routed at full size, so the wires
+between the 128 to 384 macro banks of a unit and their read multiplexers
+have been timed before placement only.

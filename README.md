@@ -71,7 +71,8 @@ make lint elab test coverage formal mutants
 SymbiYosys proofs at the small sizes, with one and with two RAM levels in the
 tree, each stating its depth. `make synth` (full-size synthesis and timing)
 and `make pnr PNR_TOP=<unit>` (the OpenROAD flow on one unit of the
-reduced-size build, from one config and one SDC) run outside CI, and so do
+reduced-size build, or of the full-size build with `PNR_SIZE=full`, from one
+config and one SDC) run outside CI, and so do
 `make fidelity-sweep` (the EDF fidelity test on generated workloads of other
 seeds and loads) and `make gls` (top-level tests and a reset from unknown
 state on the synthesized netlist of the reduced-size build).
@@ -103,6 +104,25 @@ with the make target that measured it.
 | synthesized netlist of the reduced-size build (86,101 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 9 minutes for the whole target from an empty build directory | `make gls` |
 | same netlist from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown | `make gls` |
 
+## Layout
+
+Each unit is laid out alone with `make pnr PNR_TOP=<unit>`, because the
+whole block is far above the 40,000 cells that route on this machine. The
+sign-off needs every net routed, no router DRC violation, and setup and hold
+slack of 0 or more at the WC and BC corners, at 2,778 ps with the SDC's port
+delays. The table gives the layouts completed (slack in ps).
+
+| Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| jf_qm | reduced | 7240818 | 32,692 | +568.0 | +40.4 | +1,030.2 | +22.3 | 0 | pass |
+| jf_regs | reduced | ef01632 | 9,866 | +1,561.6 | +29.2 | +1,759.2 | +23.6 | 0 | pass |
+
+No unit has been laid out at full size. From `make synth`, jf_deq (4,256
+cells), jf_reclaim (20,777 cells, 384 macros), jf_rank (29,515, 128) and
+jf_regs (31,255, 256) are small enough, jf_aft (41,742, 384) is at the limit,
+and jf_qm (98,291 cells, 1,408 macros) and jf_tree (197,701 cells, 186
+macros) are too large. The verification document (section 13) gives the details.
+
 ## Known issues
 
 - The EDF deadline-miss rate on the fidelity workload is 9.8 % against 7.5 %
@@ -121,11 +141,13 @@ with the make target that measured it.
   through the SRPT backlog of the refill to a level-2 register of the tree.
   The worst path of the rank engine (+224.9 ps) runs from the window
   registers through the refill's clamped rank to the SP class counts.
-- The full-size design has not been placed and routed. The reduced-size
-  build synthesizes to 77,875 cells, too large to route on this machine, so
-  `make pnr` lays it out unit by unit. jf_tree, jf_deq and jf_reclaim route
-  with no DRC violation and positive setup and hold slack at both corners.
-  jf_qm, jf_rank, jf_aft and jf_regs have not been laid out.
+- No unit has been placed and routed at full size, so the read multiplexers
+  behind 128 to 384 macro banks are timed before placement only. jf_qm and
+  jf_tree are too large for a full-size layout on this machine. At the
+  reduced size jf_rank and jf_aft have not been laid out on the current RTL.
+  jf_qm and jf_regs passed on earlier commits. jf_tree, jf_deq and jf_reclaim
+  passed on an earlier RTL with a check that read the slack of the first path
+  group only, so they are not signed off until laid out again.
 - Gate-level simulation (`make gls`) covers the synthesized netlist of the
   reduced-size build with hierarchy kept, at zero delay, not the flattened
   netlist that `make pnr` lays out. Only two top-level tests run on it, and of
