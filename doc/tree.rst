@@ -184,27 +184,33 @@ register that is low in reset and in the first cycle after it.
 
 The whole block was synthesized and timed with ``make synth`` (Yosys and
 OpenSTA, full build with the RAMs on ASAP7 macros, slow corner, 2,778 ps,
-ideal clocks, no wires) on the RTL of this revision. The worst setup slack is
-+182.8 ps and no path fails. The design takes 424,466 cells and 825,341 um2,
-of which the tree takes 197,701 cells. The worst path ending in each unit is
-listed below.
+ideal clocks, no wires) at commit 5883d5f. The worst setup slack is +52.3 ps
+and no path fails. The design takes 429,145 cells and 825,474 um2, of which
+the tree takes 202,226 cells. The worst path ending in each unit is listed
+below.
 
 ========== ========== ==========================================================
 Unit       Slack (ps) Worst path ending in the unit
 ========== ========== ==========================================================
-jf_tree    +182.8     payload read of the candidate, SRPT backlog of the
+jf_tree    +52.3      payload read of the candidate, SRPT backlog of the
                       refill, forwarded-head compare and select, level 2 node
-                      register
-jf_rank    +224.9     window register, pick and clamped rank of the refill,
-                      SP class live count
+                      register in ``jf_tree_ff``
+jf_rank    +260.6     window register pair, pick and clamped rank of the
+                      refill, SP class live count
 jf_deq     +786.6     ``mac_credit_count`` input, grant register
-jf_regs    +1,120.2   push FIFO read pointer, clamp outcome of the push, clamp
+jf_regs    +1,051.3   SP round high register, clamp outcome of the push, clamp
                       counter event register
-jf_qm      +1,345.2   root register, candidate select, next-word read address
-jf_aft     +1,392.1   payload read, new dequeue state, dequeue replica write data
-jf_reclaim +1,538.4   decision bus register, held entry count
+jf_qm      +1,304.1   root register, candidate select, next-word read enable
+jf_aft     +1,397.7   root register, candidate select, bank select register of
+                      the dequeue state
+jf_reclaim +1,432.0   decision bus register, held entry count
 outputs    +1,463.6   response FIFO pointer, ``m_rsp_tdata``
 ========== ========== ==========================================================
+
+Before the flip-flop levels moved into ``jf_tree_ff`` (commit 5157bd5) the
+worst slack was +182.8 ps on the same path. Synthesis maps every module on
+its own against the whole period, so logic on a path that crosses a module
+boundary is mapped for area, and the new boundary cost about 130 ps.
 
 The paths into the flip-flop levels share one tail. The inserted key is
 compared with the forwarded heads (about 350 ps), the head is selected (about

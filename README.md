@@ -99,8 +99,8 @@ with the make target that measured it.
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out) | `make coverage` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
 | bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 16 of 16 passed, not all in one run | `make formal` |
-| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +182.8 ps | `make synth` |
-| cells and area, full size with ASAP7 macros | none | 424,466 cells, 825,341 um2 | `make synth` |
+| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` |
+| cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` |
 | synthesized netlist of the reduced-size build (86,101 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 9 minutes for the whole target from an empty build directory | `make gls` |
 | same netlist from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown | `make gls` |
 
@@ -135,12 +135,29 @@ macros) are too large. The verification document (section 13) gives the details.
   the gap moves between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads
   1.43 and 1.6, and the fidelity workload gives the largest. One packet is
   0.1 point.
-- The clock is met before placement with +182.8 ps (`make synth`), short of
-  the margin of about 280 ps, a tenth of the period, that wires are expected
-  to take. The worst path runs from the payload read of the pop candidate
-  through the SRPT backlog of the refill to a level-2 register of the tree.
-  The worst path of the rank engine (+224.9 ps) runs from the window
-  registers through the refill's clamped rank to the SP class counts.
+- The clock is met before placement with +52.3 ps (`make synth` on the
+  current RTL), well short of the margin of about 280 ps, a tenth of the
+  period, that wires are expected to take. The worst path runs from the
+  payload read of the pop candidate through the SRPT backlog of the refill to
+  a level-2 register of the tree. Before the flip-flop levels of the tree
+  were moved into `jf_tree_ff` the same path had +182.8 ps. Synthesis maps
+  each module on its own, so the new module boundary on this path cost about
+  130 ps.
+
+The worst path ending in each unit, from `make synth` on the current RTL, is
+listed below (slack in ps).
+
+| Unit | Slack | Worst path ending in the unit |
+| --- | --- | --- |
+| jf_tree | +52.3 | payload read, SRPT backlog of the refill, level-2 node register |
+| jf_rank | +260.6 | window register pair, clamped rank of the refill, SP class live count |
+| jf_deq | +786.6 | `mac_credit_count` input, grant register |
+| jf_regs | +1,051.3 | SP round high register, clamp outcome, clamp counter event |
+| jf_qm | +1,304.1 | root register, candidate select, next-word read enable |
+| jf_aft | +1,397.7 | root register, candidate select, dequeue state bank select |
+| jf_reclaim | +1,432.0 | decision bus register, held entry count |
+| outputs | +1,463.6 | response FIFO pointer, `m_rsp_tdata` |
+
 - No unit has been placed and routed at full size, so the read multiplexers
   behind 128 to 384 macro banks are timed before placement only. jf_qm and
   jf_tree are too large for a full-size layout on this machine. At the
