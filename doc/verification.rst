@@ -1029,8 +1029,12 @@ The last run killed 29 of the 30 live rows. Row M05 (the turn bit between
 register operations and rechecks in ``jf_qm``) survives and is waived,
 because a requester that has just been granted does not request in the next
 cycle, so the two sources alternate without the bit and the ports leave their
-order free. The run at commit 95ee9f8 took about 22 minutes on 2 parallel
-jobs (``MUTANT_JOBS=2``).
+order free. The run at commit 5883d5f took 14 minutes on 4 parallel jobs
+under ``.ci/run``, on a machine that also ran a synthesis. Row M15
+(``jf_rank_clamp``) left the run at that commit because its line is gone, and
+row M33 (``jf_tree_ahead``), which had been retired when its names were
+renamed, follows its line again. The replacement row for M15 in the rank
+engine's datapath has not been drawn yet.
 
 11 Formal proofs
 ================

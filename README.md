@@ -182,6 +182,9 @@ listed below (slack in ps).
   shared machine under other load, three jobs (tree_sp, pifo_shape,
   pifo_queues) reached the 600-second job limit in such a run, though each
   passes in 255 to 362 seconds when run two at a time.
+- Mutant row M15 of the rank engine left the run because its line is gone,
+  and its replacement row has not been drawn yet (`make mutants` runs 30
+  live rows).
 - Mutant M05 (the turn bit between register operations and rechecks) is
   waived: the two sources alternate without it, and their order is free at
   the ports.
