@@ -936,26 +936,27 @@ assignments included. Toggle coverage is not measured. ``jf_pifo_top.v`` and
 9.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` at commit 95ee9f8, on
-which all 51 runs passed, and count the exclusions of section 9.4 out.
+The figures below were measured with ``make coverage`` under ``.ci/run`` at
+commit 5883d5f, on which every run passed, and count the exclusions of
+section 9.4 out.
 
 ======== ============== ================
 Unit     Lines          Branches
 ======== ============== ================
 qm       385 of 385     158 of 158
-rank     153 of 153     99 of 99
-aft      87 of 87       60 of 60
-tree     315 of 315     152 of 152
+rank     154 of 154     103 of 103
+aft      94 of 94       66 of 66
+tree     327 of 327     160 of 160
 deq      49 of 49       20 of 20
 reclaim  89 of 89       32 of 32
 regs     368 of 368     164 of 164
 lib      32 of 32       24 of 24
-total    1,478 (100%)   709 (100%)
+total    1,498 (100%)   727 (100%)
 ======== ============== ================
 
-With only the macro models left out, the totals are 93.0 percent of 1,589
-lines and 94.3 percent of 752 branches. Every cover point of section 5 was
-reached.
+With only the macro models left out, the totals were 93.0 percent of 1,589
+lines and 94.3 percent of 752 branches at commit 95ee9f8. That figure was
+not measured again at 5883d5f. Every cover point of section 5 was reached.
 
 A few points are reached by unit tests only. The register testbench holds a
 per-queue read while a per-queue write takes the port, and the other way
