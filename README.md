@@ -98,7 +98,7 @@ with the make target that measured it.
 | EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out, on an earlier commit) | `make coverage` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
-| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 16 of 16 passed, not all in one run | `make formal` |
+| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 16 of 16 passed in one run, 10 min 43 s | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` |
 | synthesized netlist of the reduced-size build (86,101 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 9 minutes for the whole target from an empty build directory | `make gls` |
@@ -178,10 +178,11 @@ listed below (slack in ps).
   flip-flop levels falls within it in SP order only (host order first reaches
   it at step 22). The three- and four-deep chains of the full tree are not
   proved, and the block is proved with one RAM level only.
-- `make formal` with `JOBS=8` has not been timed on an idle machine. On a
-  shared machine under other load, three jobs (tree_sp, pifo_shape,
-  pifo_queues) reached the 600-second job limit in such a run, though each
-  passes in 255 to 362 seconds when run two at a time.
+- `make formal` has little margin against its 600-second job limit when the
+  machine carries other load. At commit 5883d5f on an otherwise idle machine
+  with `JOBS=8`, all 16 jobs passed in 10 min 43 s, the longest
+  (pifo_preload_shape) in 442 s. In a `.ci/run` beside a synthesis,
+  pifo_preload_shape and tree_sp reached the limit.
 - Mutant row M15 of the rank engine left the run because its line is gone,
   and its replacement row has not been drawn yet (`make mutants` runs 30
   live rows).
