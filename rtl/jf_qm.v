@@ -216,11 +216,6 @@ module jf_qm (
   localparam integer RSP_W  = JF_STATUS_W + JF_QID_W + JF_HANDLE_W;
   localparam integer RSP_CW = JF_RSP_FIFO_AW + 1;
 
-  localparam [1:0] SLOT_NONE = 2'd0;
-  localparam [1:0] SLOT_BEAT = 2'd1;
-  localparam [1:0] SLOT_QOP  = 2'd2;
-  localparam [1:0] SLOT_RCL  = 2'd3;
-
   localparam [RSP_CW-1:0] RSP_SLOTS = JF_RSP_FIFO_DEPTH[RSP_CW-1:0];
   // verilog_format: on
 
@@ -277,28 +272,28 @@ module jf_qm (
   assign qm_qop_ready     = qop_ready_q;
   assign qm_rcl_qop_ready = rcl_ready_q;
 
-  reg [               1:0] in_kind;
+  reg [     JF_SLOT_W-1:0] in_kind;
   reg [            AW-1:0] in_qaddr;
   reg                      in_op_write;
   reg [JF_QOP_FIELD_W-1:0] in_op_field;
   reg [              31:0] in_op_wdata;
 
   always @* begin
-    in_kind     = SLOT_NONE;
+    in_kind     = JF_SLOT_NONE;
     in_qaddr    = s_enq_tdata[JF_ENQ_QUEUE_LSB+:AW];
     in_op_write = 1'b0;
     in_op_field = JF_QF_RECHECK;
     in_op_wdata = {{(32 - JF_COUNT_W) {1'b0}}, rcl_qop_count};
     if (beat_take) begin
-      in_kind = SLOT_BEAT;
+      in_kind = JF_SLOT_BEAT;
     end else if (qop_take) begin
-      in_kind     = SLOT_QOP;
+      in_kind     = JF_SLOT_QOP;
       in_qaddr    = regs_qop_queue;
       in_op_write = regs_qop_write;
       in_op_field = regs_qop_field;
       in_op_wdata = regs_qop_wdata;
     end else if (rcl_take) begin
-      in_kind  = SLOT_RCL;
+      in_kind  = JF_SLOT_RCL;
       in_qaddr = rcl_qop_queue;
     end
   end
@@ -339,7 +334,7 @@ module jf_qm (
   wire                      dq_stale;
   wire                      dq_last;
   wire [   JF_DEQREP_W-1:0] dq_deq;
-  wire [               1:0] kind_e3;
+  wire [     JF_SLOT_W-1:0] kind_e3;
   wire [            AW-1:0] qaddr_e3;
   wire [      JF_QID_W-1:0] qfield_e3;
   wire                      real_e3;

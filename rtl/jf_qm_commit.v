@@ -84,11 +84,6 @@ module jf_qm_commit (
   localparam integer RSP_W = JF_STATUS_W + JF_QID_W + JF_HANDLE_W;
   localparam integer AW    = JF_QUEUE_AW;
 
-  localparam [1:0] SLOT_NONE = 2'd0;
-  localparam [1:0] SLOT_BEAT = 2'd1;
-  localparam [1:0] SLOT_QOP  = 2'd2;
-  localparam [1:0] SLOT_RCL  = 2'd3;
-
   localparam [JF_COUNT_W-1:0]  STALE_LIMIT = JF_STALE_LIMIT[JF_COUNT_W-1:0];
   // verilog_format: on
 
@@ -98,7 +93,7 @@ module jf_qm_commit (
   input  wire                      regs_drain;
 
   // Slot in E3
-  input  wire [1:0]                kind_e3;
+  input  wire [JF_SLOT_W-1:0]      kind_e3;
   input  wire [AW-1:0]             qaddr_e3;
   input  wire [JF_QID_W-1:0]       qfield_e3;
   input  wire                      real_e3;
@@ -185,7 +180,7 @@ module jf_qm_commit (
   // E4 : checks and commit
   // ==========================================================================
 
-  reg [               1:0] kind_e4;
+  reg [     JF_SLOT_W-1:0] kind_e4;
   reg [            AW-1:0] qaddr_e4;
   reg [      JF_QID_W-1:0] qfield_e4;
   reg                      real_e4;
@@ -204,7 +199,7 @@ module jf_qm_commit (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_e4   <= SLOT_NONE;
+      kind_e4   <= JF_SLOT_NONE;
       qaddr_e4  <= {AW{1'b0}};
       qfield_e4 <= {JF_QID_W{1'b0}};
       real_e4   <= 1'b0;
@@ -240,9 +235,9 @@ module jf_qm_commit (
     end
   end
 
-  wire beat_e4 = (kind_e4 == SLOT_BEAT);
-  wire qop_e4 = (kind_e4 == SLOT_QOP);
-  wire rcl_e4 = (kind_e4 == SLOT_RCL);
+  wire beat_e4 = (kind_e4 == JF_SLOT_BEAT);
+  wire qop_e4 = (kind_e4 == JF_SLOT_QOP);
+  wire rcl_e4 = (kind_e4 == JF_SLOT_RCL);
 
   // Fields
   wire en_e4 = cfg_e4[JF_QCFG_EN];
@@ -508,6 +503,6 @@ module jf_qm_commit (
   assign qm_push_wkey  = wkey_e5;
 
 
-  assign busy          = (kind_e4 != SLOT_NONE) || valid_e5;
+  assign busy          = (kind_e4 != JF_SLOT_NONE) || valid_e5;
 
 endmodule

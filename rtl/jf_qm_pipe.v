@@ -79,10 +79,6 @@ module jf_qm_pipe (
   // verilog_format: off
   localparam integer AW    = JF_QUEUE_AW;
 
-  localparam [1:0] SLOT_NONE = 2'd0;
-  localparam [1:0] SLOT_BEAT = 2'd1;
-  localparam [1:0] SLOT_QOP  = 2'd2;
-
   localparam [JF_QCFG_W-1:0] CFG_RESET = {
     JF_DEF_CAP, JF_DEF_BUDGET, JF_DEF_COST, JF_DEF_CLASS, 1'b0, 1'b1
   };
@@ -94,7 +90,7 @@ module jf_qm_pipe (
   input  wire                      rst_n;
 
   // Slot intake
-  input  wire [1:0]                in_kind;
+  input  wire [JF_SLOT_W-1:0]      in_kind;
   input  wire [AW-1:0]             in_qaddr;
   input  wire [JF_ENQ_DATA_W-1:0]  in_beat;
   input  wire [JF_TIME_W-1:0]      in_time;
@@ -140,7 +136,7 @@ module jf_qm_pipe (
   output reg  [JF_DEQREP_W-1:0]    dq_deq;
 
   // Slot in E3, to the commit stage
-  output reg  [1:0]                kind_e3;
+  output reg  [JF_SLOT_W-1:0]      kind_e3;
   output reg  [AW-1:0]             qaddr_e3;
   output reg  [JF_QID_W-1:0]       qfield_e3;
   output reg                       real_e3;
@@ -207,7 +203,7 @@ module jf_qm_pipe (
   // E0 : slot register and table reads
   // ==========================================================================
 
-  reg [               1:0] kind_e0;
+  reg [     JF_SLOT_W-1:0] kind_e0;
   reg [            AW-1:0] qaddr_e0;
   reg [ JF_ENQ_DATA_W-1:0] beat_e0;
   reg [     JF_TIME_W-1:0] time_e0;
@@ -217,7 +213,7 @@ module jf_qm_pipe (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_e0  <= SLOT_NONE;
+      kind_e0  <= JF_SLOT_NONE;
       qaddr_e0 <= {AW{1'b0}};
       beat_e0  <= {JF_ENQ_DATA_W{1'b0}};
       time_e0  <= {JF_TIME_W{1'b0}};
@@ -256,10 +252,10 @@ module jf_qm_pipe (
 
   wire bad_e0 = rsvd_e0 || !real_e0 || ({1'b0, qaddr_e0} >= regs_queue_count);
 
-  assign tbl_rd_en    = (kind_e0 != SLOT_NONE);
+  assign tbl_rd_en    = (kind_e0 != JF_SLOT_NONE);
   assign tbl_rd_queue = qaddr_e0;
 
-  assign qm_valid_e0  = (kind_e0 == SLOT_BEAT);
+  assign qm_valid_e0  = (kind_e0 == JF_SLOT_BEAT);
   assign qm_queue_e0  = qaddr_e0;
   assign qm_len_e0    = len_e0;
   assign qm_hrank_e0  = hrank_e0;
@@ -275,7 +271,7 @@ module jf_qm_pipe (
   // E1 : read data and forwarding
   // ==========================================================================
 
-  reg  [               1:0] kind_e1;
+  reg  [     JF_SLOT_W-1:0] kind_e1;
   reg  [            AW-1:0] qaddr_e1;
   reg  [      JF_QID_W-1:0] qfield_e1;
   reg                       real_e1;
@@ -295,7 +291,7 @@ module jf_qm_pipe (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_e1        <= SLOT_NONE;
+      kind_e1        <= JF_SLOT_NONE;
       qaddr_e1       <= {AW{1'b0}};
       qfield_e1      <= {JF_QID_W{1'b0}};
       real_e1        <= 1'b0;
@@ -317,7 +313,7 @@ module jf_qm_pipe (
       qaddr_e1       <= qaddr_e0;
       qfield_e1      <= qfield_e0;
       real_e1        <= real_e0;
-      bad_e1         <= (kind_e0 == SLOT_BEAT) && bad_e0;
+      bad_e1         <= (kind_e0 == JF_SLOT_BEAT) && bad_e0;
       units_e1       <= units_e0;
       len_e1         <= len_e0;
       handle_e1      <= handle_e0;
@@ -398,7 +394,7 @@ module jf_qm_pipe (
   // E2 : final configuration to the rank engine
   // ==========================================================================
 
-  reg [1:0] kind_e2;
+  reg [JF_SLOT_W-1:0] kind_e2;
   reg [JF_QID_W-1:0] qfield_e2;
   reg real_e2;
   reg bad_e2;
@@ -411,7 +407,7 @@ module jf_qm_pipe (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_e2    <= SLOT_NONE;
+      kind_e2    <= JF_SLOT_NONE;
       kind_op_e2 <= 1'b0;
       qaddr_e2   <= {AW{1'b0}};
       qfield_e2  <= {JF_QID_W{1'b0}};
@@ -428,7 +424,7 @@ module jf_qm_pipe (
       deq_e2     <= {JF_DEQREP_W{1'b0}};
     end else begin
       kind_e2    <= kind_e1;
-      kind_op_e2 <= (kind_e1 == SLOT_QOP);
+      kind_op_e2 <= (kind_e1 == JF_SLOT_QOP);
       qaddr_e2   <= qaddr_e1;
       qfield_e2  <= qfield_e1;
       real_e2    <= real_e1;
@@ -470,7 +466,7 @@ module jf_qm_pipe (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kind_e3    <= SLOT_NONE;
+      kind_e3    <= JF_SLOT_NONE;
       kind_op_e3 <= 1'b0;
       qaddr_e3   <= {AW{1'b0}};
       qfield_e3  <= {JF_QID_W{1'b0}};
@@ -545,7 +541,7 @@ module jf_qm_pipe (
   assign st_wr_data = init_busy ? {JF_ENQST_W{1'b0}} : st_new;
   assign rep_wr_data = init_busy ? {JF_ENQREP_W{1'b0}} : rep_new;
 
-  assign busy = (kind_e0 != SLOT_NONE) || (kind_e1 != SLOT_NONE) || (kind_e2 != SLOT_NONE) ||
-      (kind_e3 != SLOT_NONE);
+  assign busy = (kind_e0 != JF_SLOT_NONE) || (kind_e1 != JF_SLOT_NONE) || (kind_e2 != JF_SLOT_NONE) ||
+      (kind_e3 != JF_SLOT_NONE);
 
 endmodule

@@ -60,8 +60,8 @@ module jf_qm_chk (
   localparam integer IW        = JF_INDEX_W;
   localparam integer RSP_CW    = JF_RSP_FIFO_AW + 1;
   localparam integer SLOTS     = 5;
+  localparam integer KINDS_W   = JF_SLOT_W * SLOTS;
   localparam integer PF_DEPTH  = 4;
-  localparam logic [1:0] SLOT_BEAT = 2'd1;
   // verilog_format: on
 
   // verilog_format: off
@@ -98,7 +98,7 @@ module jf_qm_chk (
   input logic [JF_DCOUNT_W-1:0]    qm_dbg_queued;
   input logic [RSP_CW-1:0]         rsp_owed;
   input logic [RSP_CW-1:0]         rsp_level;
-  input logic [2*SLOTS-1:0]        slot_kinds;
+  input logic [KINDS_W-1:0]        slot_kinds;
   input logic                      alloc_take;
   input logic                      alloc_avail;
   input logic [IW-1:0]             alloc_index;
@@ -164,7 +164,8 @@ module jf_qm_chk (
   always_comb begin
     beats_in_flight = '0;
     for (int k = 0; k < SLOTS; k++) begin
-      if (slot_kinds[2*k+:2] == SLOT_BEAT) beats_in_flight = beats_in_flight + 1'b1;
+      if (slot_kinds[JF_SLOT_W*k+:JF_SLOT_W] == JF_SLOT_BEAT)
+        beats_in_flight = beats_in_flight + 1'b1;
     end
   end
 

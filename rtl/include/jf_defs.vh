@@ -161,6 +161,15 @@ localparam integer JF_DEQREP_DROP_LSB  = JF_COUNT_W + JF_BACKLOG_W;
 localparam integer JF_DEQREP_W         = JF_COUNT_W + JF_BACKLOG_W + JF_STALE_W;
 
 // ----------------------------------------------------------------------------
+// Queue manager slot kinds
+// ----------------------------------------------------------------------------
+localparam integer JF_SLOT_W        = 2;
+localparam [1:0] JF_SLOT_NONE       = 2'd0;
+localparam [1:0] JF_SLOT_BEAT       = 2'd1;
+localparam [1:0] JF_SLOT_QOP        = 2'd2;
+localparam [1:0] JF_SLOT_RCL        = 2'd3;  // enable recheck from reclaim
+
+// ----------------------------------------------------------------------------
 // Per-queue register operations (regs and reclaim to queue manager)
 // ----------------------------------------------------------------------------
 localparam integer JF_QOP_FIELD_W   = 3;
