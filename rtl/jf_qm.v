@@ -213,7 +213,6 @@ module jf_qm (
 
   // verilog_format: off
   localparam integer AW     = JF_QUEUE_AW;
-  localparam integer RSP_W  = JF_STATUS_W + JF_QID_W + JF_HANDLE_W;
   localparam integer RSP_CW = JF_RSP_FIFO_AW + 1;
 
   localparam [RSP_CW-1:0] RSP_SLOTS = JF_RSP_FIFO_DEPTH[RSP_CW-1:0];
@@ -323,7 +322,7 @@ module jf_qm (
   wire [    JF_INDEX_W-1:0] alloc_index;
   wire                      alloc_take;
   wire                      rsp_wr_en;
-  wire [         RSP_W-1:0] rsp_wr_data;
+  wire [ JF_RSP_FIFO_W-1:0] rsp_wr_data;
   wire                      front_busy;
   wire                      commit_busy;
   wire                      pipe_busy = front_busy || commit_busy;
@@ -561,13 +560,13 @@ module jf_qm (
   // Response FIFO
   // ==========================================================================
 
-  wire             rsp_empty;
-  wire [RSP_W-1:0] rsp_rd_data;
+  wire                     rsp_empty;
+  wire [JF_RSP_FIFO_W-1:0] rsp_rd_data;
 
   jf_fifo #(
       .DEPTH(JF_RSP_FIFO_DEPTH),
       .AW   (JF_RSP_FIFO_AW),
-      .WIDTH(RSP_W)
+      .WIDTH(JF_RSP_FIFO_W)
   ) u_rsp_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -581,7 +580,7 @@ module jf_qm (
   );
 
   assign m_rsp_tvalid = !rsp_empty;
-  assign m_rsp_tdata  = {{(JF_RSP_DATA_W - RSP_W) {1'b0}}, rsp_rd_data};
+  assign m_rsp_tdata  = {{(JF_RSP_DATA_W - JF_RSP_FIFO_W) {1'b0}}, rsp_rd_data};
 
   // ==========================================================================
   // Queued descriptors and idle

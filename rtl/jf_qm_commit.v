@@ -81,7 +81,6 @@ module jf_qm_commit (
   // ==========================================================================
 
   // verilog_format: off
-  localparam integer RSP_W = JF_STATUS_W + JF_QID_W + JF_HANDLE_W;
   localparam integer AW    = JF_QUEUE_AW;
 
   localparam [JF_COUNT_W-1:0]  STALE_LIMIT = JF_STALE_LIMIT[JF_COUNT_W-1:0];
@@ -172,7 +171,7 @@ module jf_qm_commit (
 
   // Response and status
   output wire                      rsp_wr_en;
-  output wire [RSP_W-1:0]          rsp_wr_data;
+  output wire [JF_RSP_FIFO_W-1:0]  rsp_wr_data;
   output wire                      busy;
   // verilog_format: on
 

@@ -60,6 +60,9 @@ localparam integer JF_RSP_HANDLE_LSB  = 0;
 localparam integer JF_RSP_QUEUE_LSB   = 16;
 localparam integer JF_RSP_STATUS_LSB  = 30;
 
+// Response FIFO word: {status, queue, handle}
+localparam integer JF_RSP_FIFO_W      = JF_STATUS_W + JF_QID_W + JF_HANDLE_W;
+
 // ----------------------------------------------------------------------------
 // Dequeue beat (m_deq_tdata, 64 bits)
 // ----------------------------------------------------------------------------
