@@ -144,22 +144,23 @@ module jf_qm_free (
   reg     [PF_CW-1:0] pf_keep;
   reg     [PF_CW-1:0] pf_fill_at;
   reg     [   IW-1:0] pf_next    [0:PF_DEPTH-1];
-  integer             i;
+  integer             slot;
+  integer             slot_reg;
 
   always @* begin
     pf_keep    = pf_count - {{(PF_CW - 1) {1'b0}}, take_pf};
     pf_fill_at = pf_keep + {{(PF_CW - 1) {1'b0}}, list_rd_pending};
-    for (i = 0; i < PF_DEPTH; i = i + 1) begin
-      if (take_pf && (i < PF_DEPTH - 1)) begin
-        pf_next[i] = pf_index[i+1];
+    for (slot = 0; slot < PF_DEPTH; slot = slot + 1) begin
+      if (take_pf && (slot < PF_DEPTH - 1)) begin
+        pf_next[slot] = pf_index[slot+1];
       end else begin
-        pf_next[i] = pf_index[i];
+        pf_next[slot] = pf_index[slot];
       end
-      if (list_rd_pending && (pf_keep == i[PF_CW-1:0])) begin
-        pf_next[i] = list_rd_data;
+      if (list_rd_pending && (pf_keep == slot[PF_CW-1:0])) begin
+        pf_next[slot] = list_rd_data;
       end
-      if (bypass && (pf_fill_at == i[PF_CW-1:0])) begin
-        pf_next[i] = free_q_index;
+      if (bypass && (pf_fill_at == slot[PF_CW-1:0])) begin
+        pf_next[slot] = free_q_index;
       end
     end
   end
@@ -167,13 +168,13 @@ module jf_qm_free (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pf_count <= {PF_CW{1'b0}};
-      for (i = 0; i < PF_DEPTH; i = i + 1) begin
-        pf_index[i] <= {IW{1'b0}};
+      for (slot_reg = 0; slot_reg < PF_DEPTH; slot_reg = slot_reg + 1) begin
+        pf_index[slot_reg] <= {IW{1'b0}};
       end
     end else begin
       pf_count <= pf_fill_at + {{(PF_CW - 1) {1'b0}}, bypass};
-      for (i = 0; i < PF_DEPTH; i = i + 1) begin
-        pf_index[i] <= pf_next[i];
+      for (slot_reg = 0; slot_reg < PF_DEPTH; slot_reg = slot_reg + 1) begin
+        pf_index[slot_reg] <= pf_next[slot_reg];
       end
     end
   end
