@@ -112,6 +112,7 @@ void Model::reset(uint64_t cycle) {
   entry_index_.map.clear();
   entry_index_.valid = true;
   last_insert_cycle_ = UINT64_MAX;
+  turn_pop_cycle_    = UINT64_MAX;
   order_ref_ = 0;
   order_ref_sp_.fill(int64_t(1) << 39);
   window_ = Window();
@@ -678,6 +679,8 @@ void Model::process_tree_op() {
 
   bool is_pop    = kind != OP_PUSH;
   bool is_insert = kind != OP_POP;
+  bool arrival_waiting = !arrivals_.empty() && arrivals_.front().commit_cycle + 2 <= cycle_;
+  bool took_arrival    = false;
   bool live      = false;
   bool stale     = false;
   bool took_last = false;
@@ -713,6 +716,17 @@ void Model::process_tree_op() {
         fail("pop takes key %04x of queue %u but the smallest visible key is %04x (queue %u)", key,
              q, minimum->key, minimum->queue);
       if (young_present && key_less(young.key, key, sp)) note("pop_skips_young");
+
+      // Entry taken in the first cycle it is visible, below every other
+      // visible key, so a later visibility would have failed the check above
+      if (taken.inserted + 2 == cycle_) {
+        for (auto &item : tree_) {
+          const TreeEntry &other = item.second;
+          if (other.seq == taken.seq || other.inserted + 2 > cycle_) continue;
+          if (key_less(taken.key, other.key, sp)) note("pop_at_visibility");
+          break;
+        }
+      }
       int best_class = record_pops ? best_visible_class() : 8;
       tree_erase(it);
       entries_by_gen_[q * 4 + gen]--;
@@ -817,6 +831,7 @@ void Model::process_tree_op() {
       arrivals_by_gen_[arrival.queue * 4 + arrival.gen]--;
       touched_.push_back(arrival.queue);
       arrivals_.pop_front();
+      took_arrival = true;
       if (kind == OP_REPLACE) note("op_replace_arrival");
     } else {
       fail("%s inserts queue %u but no head arrival is waiting",
@@ -880,6 +895,18 @@ void Model::process_tree_op() {
     if (tree_.size() > size_t(sizes_.tree_entries))
       fail("tree holds %zu entries, above its %d", tree_.size(), sizes_.tree_entries);
     check_span();
+  }
+
+  // Pushes and pops take turns while both wait. A head arrival counts as
+  // waiting from two cycles after its commit, as for the REPLACE rule.
+  if (is_pop && !took_arrival && arrival_waiting) {
+    if (turn_pop_cycle_ != UINT64_MAX)
+      fail("pop takes no waiting head arrival, and neither did the pop of cycle %llu",
+           (unsigned long long)turn_pop_cycle_);
+    turn_pop_cycle_ = cycle_;
+  } else {
+    if (took_arrival && turn_pop_cycle_ != UINT64_MAX) note("push_after_pop_turn");
+    turn_pop_cycle_ = UINT64_MAX;
   }
 
   update_window(inserted, inserted ? &entered : nullptr, popped, popped ? &taken : nullptr,

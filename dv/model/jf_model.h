@@ -547,6 +547,7 @@ private:
   void ensure_index() const;
   uint64_t last_insert_cycle_ = UINT64_MAX;
   uint64_t last_insert_pack_  = 0;
+  uint64_t turn_pop_cycle_    = UINT64_MAX;
   uint64_t pack(uint32_t key, uint32_t queue, uint32_t gen, uint32_t index) const {
     return (uint64_t(key) << 48) | (uint64_t(queue) << 20) | (uint64_t(gen) << 18) |
            uint64_t(index);
