@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <fstream>
+#include <map>
 #include <queue>
 #include <sstream>
 #include <string>
@@ -60,25 +61,30 @@ static uint32_t spread_queue(uint32_t i, uint32_t count) {
   return uint32_t((uint64_t(i) * 2741u) % nq);
 }
 
+// Fills the queues behind a held dequeue stream
+static void preload_backlog(Harness &h, uint32_t queues, uint32_t per_queue) {
+  h.knobs.deq_ready = 0.0;
+  for (uint32_t j = 0; j < per_queue; j++) {
+    for (uint32_t i = 0; i < queues; i++) {
+      h.send(spread_queue(i, queues), 64, (j * queues + i) & 0xFFFF);
+      while (h.enq_waiting() > 16) h.tick();
+    }
+  }
+  h.run_until([&] { return h.enq_waiting() == 0; }, uint64_t(queues) * per_queue * 4 + 1000,
+              "preload");
+  h.run(32);
+  if (queues == uint32_t(build_sizes().queues)) {
+    uint32_t entries = h.read(REG_TREE_COUNT);
+    if (entries < queues) h.fail("TREE_COUNT %u with every queue backlogged", entries);
+  }
+}
+
 static void backlogged_rate(Harness &h, uint32_t queues, uint32_t per_queue, uint64_t window,
                             const char *pattern) {
   h.reset();
   for (uint32_t policy = 0; policy < 5; policy++) {
     h.set_policy(policy);
-    h.knobs.deq_ready = 0.0;
-    for (uint32_t j = 0; j < per_queue; j++) {
-      for (uint32_t i = 0; i < queues; i++) {
-        h.send(spread_queue(i, queues), 64, (j * queues + i) & 0xFFFF);
-        while (h.enq_waiting() > 16) h.tick();
-      }
-    }
-    h.run_until([&] { return h.enq_waiting() == 0; }, uint64_t(queues) * per_queue * 4 + 1000,
-                "preload");
-    h.run(32);
-    if (queues == uint32_t(build_sizes().queues)) {
-      uint32_t entries = h.read(REG_TREE_COUNT);
-      if (entries < queues) h.fail("TREE_COUNT %u with every queue backlogged", entries);
-    }
+    preload_backlog(h, queues, per_queue);
     double rate = release_and_measure(h, window);
     report_rate(h, pattern, policy, queues, rate, FULL_RATE);
     h.settle(800000);
@@ -223,6 +229,357 @@ JF_TEST(sr5_sp_subtree_rate) {
   double rate = same_path_rate(h, POL_SP, hot, depth, period, 5, paths);
   report_paths(h, "sp_subtree", POL_SP, paths);
   report_rate(h, "sp_subtree", POL_SP, hot, rate, FULL_RATE);
+}
+
+// ============================================================================
+// Pop spacing
+// ============================================================================
+
+// Pops over a window of cycles, and the longest spacing between two pop
+// decisions (1 when a pop is decided in every cycle)
+struct PopWindow {
+  uint64_t cycles      = 0;
+  uint64_t pops        = 0;
+  uint64_t longest_gap = 0;
+};
+
+struct PopCounter {
+  PopWindow window;
+  uint64_t  seen  = 0;
+  uint64_t  since = 0;
+
+  explicit PopCounter(Harness &h) : seen(h.model().live_pops_total) {}
+
+  // Called once after every tick of the window
+  void step(Harness &h) {
+    window.cycles++;
+    since++;
+    uint64_t now = h.model().live_pops_total;
+    if (now != seen) {
+      window.pops += now - seen;
+      window.longest_gap = std::max(window.longest_gap, since);
+      since = 0;
+      seen  = now;
+    }
+  }
+
+  // Cycles after the last pop count as a gap of at least that length
+  PopWindow close() {
+    window.longest_gap = std::max(window.longest_gap, since);
+    return window;
+  }
+};
+
+// Window that starts with the first pop after the dequeue stream is released
+static PopWindow release_and_count(Harness &h, uint64_t cycles) {
+  h.knobs.deq_ready = 1.0;
+  uint64_t before   = h.model().live_pops_total;
+  h.run_until([&] { return h.model().live_pops_total > before; }, 2000, "first pop");
+  PopCounter counter(h);
+  for (uint64_t i = 0; i < cycles; i++) {
+    h.tick();
+    counter.step(h);
+  }
+  return counter.close();
+}
+
+// A refused POLICY write would leave the previous policy measured
+static void set_policy_checked(Harness &h, uint32_t policy) {
+  h.set_policy(policy);
+  uint32_t value = h.read(REG_POLICY) & 7;
+  if (value != policy) h.fail("POLICY reads %u after a change to %u", value, policy);
+}
+
+// Fails when the window holds fewer pops than `per_cycle` times its cycles,
+// or when two pops are further apart than `longest`
+static void report_spacing(Harness &h, const char *pattern, uint32_t policy, uint64_t queues,
+                           const PopWindow &w, double per_cycle, uint64_t longest) {
+  char line[240];
+  snprintf(line, sizeof(line),
+           "pop_spacing pattern=%s policy=%s queues=%llu cycles=%llu pops=%llu "
+           "cycles_without_pop=%llu longest_gap=%llu",
+           pattern, policy_name(policy), (unsigned long long)queues,
+           (unsigned long long)w.cycles, (unsigned long long)w.pops,
+           (unsigned long long)(w.cycles > w.pops ? w.cycles - w.pops : 0),
+           (unsigned long long)w.longest_gap);
+  h.metric(line);
+  if (w.cycles == 0 || double(w.pops) < per_cycle * double(w.cycles) - 1e-9)
+    h.fail("%llu pops in %llu cycles on %s under %s with %llu queues, below %.3f per cycle",
+           (unsigned long long)w.pops, (unsigned long long)w.cycles, pattern,
+           policy_name(policy), (unsigned long long)queues, per_cycle);
+  if (w.longest_gap > longest)
+    h.fail("pops %llu cycles apart on %s under %s with %llu queues, limit %llu",
+           (unsigned long long)w.longest_gap, pattern, policy_name(policy),
+           (unsigned long long)queues, (unsigned long long)longest);
+}
+
+// A pop in every cycle of the window, with no allowance
+static void backlogged_every_cycle(Harness &h, const std::vector<uint32_t> &sizes,
+                                   uint32_t per_queue_descs, uint64_t window) {
+  h.reset();
+  for (uint32_t queues : sizes) {
+    uint32_t per_queue = std::max<uint32_t>(1, per_queue_descs / queues);
+    for (uint32_t policy = 0; policy < 5; policy++) {
+      set_policy_checked(h, policy);
+      preload_backlog(h, queues, per_queue);
+      PopWindow w = release_and_count(h, window);
+      report_spacing(h, "backlogged", policy, queues, w, 1.0, 1);
+      h.settle(800000);
+    }
+  }
+}
+
+JF_TEST(rate_every_cycle) { backlogged_every_cycle(h, {4, 64}, 2560, 2000); }
+
+JF_TEST(rate_every_cycle_all) {
+  uint32_t nq = uint32_t(build_sizes().queues);
+  backlogged_every_cycle(h, {nq}, uint32_t(build_sizes().descs), SMALL_BUILD ? 12 : 16000);
+}
+
+// A lone backlogged queue is popped at least every third cycle
+JF_TEST(rate_lone_every_third) {
+  h.reset();
+  uint32_t depth  = SMALL_BUILD ? 30 : 2000;
+  uint64_t window = SMALL_BUILD ? 40 : 1500;
+  for (uint32_t policy = 0; policy < 5; policy++) {
+    set_policy_checked(h, policy);
+    h.knobs.deq_ready = 0.0;
+    for (uint32_t j = 0; j < depth; j++) {
+      h.send(3, 64, j);
+      while (h.enq_waiting() > 16) h.tick();
+    }
+    h.run_until([&] { return h.enq_waiting() == 0; }, depth * 4 + 400, "preload");
+    h.run(32);
+    PopWindow w = release_and_count(h, window);
+    report_spacing(h, "lone", policy, 1, w, 1.0 / 3.0, 3);
+    h.settle(400000);
+  }
+}
+
+// Every beat opens a newly active queue, and a pop follows at least every
+// second cycle over the window that leaves out the first 2,000 and the last
+// 200 beats
+JF_TEST(rate_new_queue_every_second) {
+  h.reset();
+  uint32_t nq = uint32_t(build_sizes().queues);
+  const uint64_t total = SMALL_BUILD ? 400 : 12000;
+  const uint64_t warm  = SMALL_BUILD ? 100 : 2000;
+  const uint64_t tail  = SMALL_BUILD ? 50 : 200;
+  for (uint32_t policy = 0; policy < 5; policy++) {
+    set_policy_checked(h, policy);
+    h.knobs.deq_ready = 1.0;
+    uint64_t sent = 0, accepted = 0;
+    uint32_t next = 0;
+    PopCounter counter(h);
+    bool measuring = false;
+    while (accepted < total) {
+      while (h.enq_waiting() < 4 && sent < total) {
+        if (SMALL_BUILD && !h.model().queue(next).fifo.empty()) break;
+        h.send(next, 64, uint32_t(sent) & 0xFFFF);
+        next = (next + 1) % nq;
+        sent++;
+      }
+      h.tick();
+      if (h.enq_fired_now) accepted++;
+      if (measuring) counter.step(h);
+      if (accepted == warm && !measuring) {
+        measuring = true;
+        counter   = PopCounter(h);
+      }
+      if (accepted == total - tail) break;
+    }
+    PopWindow w = counter.close();
+    report_spacing(h, "new_queue", policy, nq, w, 0.5, 2);
+    h.settle(400000);
+  }
+}
+
+// ============================================================================
+// Visibility of a head arrival under full-rate pops
+// ============================================================================
+
+// Four background queues stay backlogged and are popped in every cycle. A
+// probe beat to an empty queue carries a key below every background key, so
+// the pop two cycles after its insert must take it. The model fails a pop
+// that takes a larger key while the probe is visible, and a second pop in a
+// row that passes a waiting head arrival.
+struct ProbeSetup {
+  uint32_t background_length;
+  uint32_t background_rank;
+  uint32_t probe_rank;
+};
+
+static ProbeSetup probe_setup(Harness &h, uint32_t policy, const std::vector<uint32_t> &background,
+                              const std::vector<uint32_t> &probes) {
+  ProbeSetup setup{64, 30000, 20000};
+  for (uint32_t i = 0; i < background.size(); i++) {
+    uint32_t q = background[i];
+    h.qwrite(q, REG_QCTRL, 1 | ((policy == POL_SP ? 7u : 0u) << 8));
+    h.qwrite(q, REG_QCOST, 4);
+    h.qwrite(q, REG_QBUDGET, policy == POL_EDF ? 4000 : 0);
+  }
+  for (uint32_t q : probes) {
+    h.qwrite(q, REG_QCTRL, 1);
+    h.qwrite(q, REG_QCOST, 1);
+    h.qwrite(q, REG_QBUDGET, 0);
+  }
+  if (policy == POL_SRPT) setup.background_length = 1500;
+  return setup;
+}
+
+static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
+                              uint32_t burst_count) {
+  uint32_t nq = uint32_t(build_sizes().queues);
+  std::vector<uint32_t> background = {0, 1, 2, 3};
+  std::vector<uint32_t> probes;
+  for (uint32_t q = 4; q < std::min<uint32_t>(nq, 12); q++) probes.push_back(q);
+  set_policy_checked(h, policy);
+  ProbeSetup setup = probe_setup(h, policy, background, probes);
+  const uint64_t backlog = SMALL_BUILD ? 24 : 64;
+
+  h.knobs.deq_ready     = 1.0;
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  h.model().sent_log.clear();
+  uint64_t cover_before = h.model().cover.count("pop_at_visibility")
+                              ? h.model().cover.at("pop_at_visibility") : 0;
+
+  // Background backlog, fed to the queue with the fewest descriptors so
+  // that none runs dry (SRPT pops the shortest). WFQ tags of the four
+  // queues are kept apart by the first lengths.
+  std::vector<uint64_t> sent_to(background.size(), 0), pops_before(background.size(), 0);
+  for (size_t i = 0; i < background.size(); i++)
+    pops_before[i] = h.model().queue(background[i]).pops_decided;
+  auto outstanding = [&](size_t i) {
+    return sent_to[i] - (h.model().queue(background[i]).pops_decided - pops_before[i]);
+  };
+  auto feed = [&] {
+    if (h.enq_waiting() != 0) return;
+    uint64_t total = 0;
+    size_t   least = 0;
+    for (size_t i = 0; i < background.size(); i++) {
+      total += outstanding(i);
+      if (outstanding(i) < outstanding(least)) least = i;
+    }
+    if (total >= backlog) return;
+    uint32_t length = setup.background_length;
+    if (policy == POL_WFQ && sent_to[least] == 0) length = 16 * uint32_t(least) + 16;
+    sent_to[least]++;
+    h.send(background[least], length, setup.background_rank);
+  };
+  auto run_fed = [&](int cycles) {
+    for (int i = 0; i < cycles; i++) {
+      feed();
+      h.tick();
+    }
+  };
+
+  // The background drains as fast as it is fed, so the dequeue stream is
+  // held to refill it before every probe
+  auto refill = [&] {
+    h.knobs.deq_ready = 0.0;
+    bool full = h.run_until(
+        [&] {
+          feed();
+          return h.model().queued() + 4 >= backlog;
+        },
+        20000, "the background backlog");
+    h.knobs.deq_ready = 1.0;
+    run_fed(16);
+    return full;
+  };
+
+  // Probes, one at a time, each to an empty queue
+  std::vector<uint32_t> handles;
+  for (uint32_t n = 0; n < probe_count; n++) {
+    uint32_t q = probes[n % probes.size()];
+    if (!refill()) break;
+    bool ready = h.run_until(
+        [&] {
+          return h.enq_waiting() == 0 && h.model().queue(q).fifo.empty() &&
+                 h.model().arrivals_waiting() == 0;
+        },
+        4000, "an empty probe queue");
+    if (!ready) break;
+    handles.push_back(h.send(q, 0, setup.probe_rank));
+    run_fed(24);
+  }
+
+  // Bursts of three probes, so that head arrivals wait behind pops and the
+  // turn rule decides. Their own visibility is not counted, because a push
+  // may take the cycle in which the probe before it becomes visible.
+  uint64_t turns_before = h.model().cover.count("push_after_pop_turn")
+                              ? h.model().cover.at("push_after_pop_turn") : 0;
+  for (uint32_t n = 0; n < burst_count; n++) {
+    if (!refill()) break;
+    bool ready = h.run_until(
+        [&] {
+          bool empty = h.enq_waiting() == 0 && h.model().arrivals_waiting() == 0;
+          for (uint32_t i = 0; i < 3; i++)
+            empty = empty && h.model().queue(probes[i]).fifo.empty();
+          return empty;
+        },
+        4000, "empty probe queues");
+    if (!ready) break;
+    for (uint32_t i = 0; i < 3; i++) h.send(probes[i], 0, setup.probe_rank);
+    run_fed(32);
+  }
+  uint64_t turns_after = h.model().cover.count("push_after_pop_turn")
+                             ? h.model().cover.at("push_after_pop_turn") : 0;
+  h.settle(400000);
+
+  // Acceptance, insert and pop of every probe
+  std::map<uint32_t, uint64_t> accepted;
+  for (const Model::SentRecord &s : h.model().sent_log) accepted[s.handle] = s.accept_cycle;
+  std::map<uint32_t, const Model::PopRecord *> popped;
+  for (const Model::PopRecord &p : h.model().pop_log) popped[p.handle] = &p;
+  uint64_t at_visibility = 0, insert_min = UINT64_MAX, insert_max = 0, pop_min = UINT64_MAX,
+           pop_max = 0;
+  for (uint32_t handle : handles) {
+    auto a = accepted.find(handle);
+    auto p = popped.find(handle);
+    if (a == accepted.end() || p == popped.end()) {
+      h.fail("probe handle %04x under %s was not accepted and popped", handle,
+             policy_name(policy));
+      continue;
+    }
+    const Model::PopRecord &pop = *p->second;
+    if (pop.cycle == pop.inserted + 2) at_visibility++;
+    insert_min = std::min(insert_min, pop.inserted - a->second);
+    insert_max = std::max(insert_max, pop.inserted - a->second);
+    pop_min    = std::min(pop_min, pop.cycle - a->second);
+    pop_max    = std::max(pop_max, pop.cycle - a->second);
+  }
+  uint64_t cover_after = h.model().cover.count("pop_at_visibility")
+                             ? h.model().cover.at("pop_at_visibility") : 0;
+  h.model().record_pops = false;
+
+  char line[300];
+  snprintf(line, sizeof(line),
+           "visibility policy=%s probes=%zu taken_two_cycles_after_insert=%llu "
+           "accept_to_insert=%llu..%llu accept_to_pop=%llu..%llu bursts=%u pushes_after_a_pop_turn=%llu",
+           policy_name(policy), handles.size(), (unsigned long long)at_visibility,
+           (unsigned long long)(handles.empty() ? 0 : insert_min), (unsigned long long)insert_max,
+           (unsigned long long)(handles.empty() ? 0 : pop_min), (unsigned long long)pop_max,
+           burst_count, (unsigned long long)(turns_after - turns_before));
+  h.metric(line);
+  if (handles.size() != probe_count)
+    h.fail("%zu of %u probes sent under %s", handles.size(), probe_count, policy_name(policy));
+  if (at_visibility != handles.size())
+    h.fail("%llu of %zu probes under %s taken in the first cycle they were visible",
+           (unsigned long long)at_visibility, handles.size(), policy_name(policy));
+  if (cover_after - cover_before < handles.size())
+    h.fail("%llu pops under %s took the only smallest visible key in its first visible cycle, "
+           "fewer than the %zu probes", (unsigned long long)(cover_after - cover_before),
+           policy_name(policy), handles.size());
+  if (turns_after - turns_before < burst_count)
+    h.fail("%llu pushes under %s waited for a pop turn in %u bursts",
+           (unsigned long long)(turns_after - turns_before), policy_name(policy), burst_count);
+}
+
+JF_TEST(visibility_two_cycles) {
+  h.reset();
+  for (uint32_t policy = 0; policy < 5; policy++) visibility_probes(h, policy, 40, 10);
 }
 
 // ============================================================================

@@ -51,13 +51,15 @@ TOP_SMALL_TESTS := corner_enq_last_pop corner_push_replace corner_key_wrap corne
                    reg_slverr reg_w1c_enable_refused reg_enable_cancel reg_drain_policy reg_counters \
                    reg_pop_counters \
                    reg_concurrent \
-                   reset_first_cycle reset_mid_traffic latency_idle
+                   reset_first_cycle reset_mid_traffic latency_idle visibility_two_cycles
 TOP_SMALL_RANDOM := rand_host rand_sp rand_wfq rand_edf rand_srpt rand_mix
 TOP_FULL_TESTS  := corner_all_queues corner_push_replace_full dr08_walker_progress \
                    dr11_srpt_saturation sr2_wfq_alternate sr5_sp_subtree_rate \
                    sr6_sp_disable_reclaim rate_q4 rate_q64 rate_new_queue rate_lone \
                    rate_same_path latency_idle fidelity_sp fidelity_edf reset_first_cycle \
-                   reg_reset_values reg_slverr reg_enable_cancel
+                   reg_reset_values reg_slverr reg_enable_cancel rate_every_cycle \
+                   rate_every_cycle_all rate_lone_every_third rate_new_queue_every_second \
+                   visibility_two_cycles
 
 $(foreach t,$(TOP_SMALL_TESTS),$(eval $(call top_test,$(t),small,1,300)))
 $(foreach t,$(TOP_SMALL_RANDOM),$(foreach s,1 2 3,$(eval $(call top_test,$(t),small,$(s),300))))
