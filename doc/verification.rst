@@ -161,6 +161,8 @@ Tree operations a REPLACE for every live pop that leaves descriptors behind,
                 empties its queue or is stale, head arrivals in commit order,
                 exactly one live entry per enabled backlogged queue, live keys
                 inside half the window
+Push turns      no two pops in a row that both pass a head arrival waiting
+                since two cycles after its commit
 Store           no index held by two queued descriptors, STORE_FULL only when
                 no entry is free by the 4-cycle rule
 Output FIFO     popped beats never more than 8 ahead of the dequeue stream
@@ -471,6 +473,17 @@ rate_same_path              full   200 single-descriptor queues pushed at the
                                    follow the path of the pop before them
 latency_idle                both   one beat at a time on an idle port, 20
                                    beats under each policy
+rate_every_cycle            full   4 queues of 640 and 64 queues of 40
+                                   descriptors under each policy, a pop in
+                                   every cycle of 2,000
+rate_every_cycle_all        full   every queue with two descriptors under each
+                                   policy, a pop in every cycle of 16,000
+rate_lone_every_third       full   rate_lone, with no two pops more than 3
+                                   cycles apart
+rate_new_queue_every_second full   rate_new_queue, with no two pops more than
+                                   2 cycles apart
+visibility_two_cycles       both   40 single probes and 10 bursts of three
+                                   under each policy, section 4.6.1
 fidelity_sp                 full   the fidelity workload under SP, counting
                                    pops whose class is above the best class
                                    visible in the tree
@@ -486,6 +499,69 @@ classes 0 to 7 and EDF budgets of 16 to 200 ticks, and 1,000 packets of 64 to
 the ideal-EDF model misses 7.5 percent of deadlines. The MAC model drains
 25 bytes per nanosecond, and CREDIT_LIMIT is 64 units, a 4 KB transmit FIFO.
 ``+workload=<file>`` runs either fidelity test on another workload file.
+
+The rate and latency targets of the requirements are mapped to their tests in
+the table below. Every rate test runs under each of the five policies. It
+counts pop decisions from the first pop after a held dequeue stream is
+released (or from the 2,000th beat of the new-queue stream) and ends before
+the backlog or the stream runs out, so filling and draining are left out. A
+window without a pop fails each test. The values were measured through the
+result targets of ``make test`` (``make build/results/<test>.result``) on the
+commit that added ``rate_every_cycle``, and hold for every policy.
+
+==================================== =========================== ====================================== ===================
+Target                               Test                        Fails when                             Measured
+==================================== =========================== ====================================== ===================
+one pop per cycle, 4 queues          rate_q4                     below 0.995 pops per cycle over        1.000
+                                                                 2,000 cycles
+one pop per cycle, 64 queues         rate_q64                    as rate_q4                             1.000
+one pop per cycle, 4 and 64 queues   rate_every_cycle            any of 2,000 cycles without a pop      2,000 of 2,000
+one pop per cycle, 16,384 queues     corner_all_queues           below 0.995 over 16,000 cycles, or     1.000
+                                                                 TREE_COUNT below 16,384
+one pop per cycle, 16,384 queues     rate_every_cycle_all        any of 16,000 cycles without a pop     16,000 of 16,000
+a pop every 2 cycles, new queues     rate_new_queue              below 0.5 over beats 2,000 to 11,800   1.000
+a pop every 2 cycles, new queues     rate_new_queue_every_second the same, or two pops more than 2      9,800 of 9,800,
+                                                                 cycles apart                           gap 1
+a lone queue popped every 3rd cycle  rate_lone                   below 1/3 over 1,500 cycles            0.500
+a lone queue popped every 3rd cycle  rate_lone_every_third       the same, or two pops more than 3      750 of 1,500, gap 2
+                                                                 cycles apart
+a push visible 2 cycles after insert every top-level test        a pop takes an entry before its        no error
+                                                                 insert cycle + 2 or passes a smaller
+                                                                 visible key, or two pops in a row
+                                                                 pass a waiting head arrival
+a push visible 2 cycles after insert visibility_two_cycles       a probe not taken exactly 2 cycles     200 of 200, both
+                                                                 after its insert                       builds
+16 cycles, enqueue to dequeue, idle  latency_idle                a beat more than 16 cycles from        11 cycles, both
+                                                                 acceptance to its first valid cycle    builds
+==================================== =========================== ====================================== ===================
+
+A descriptor linked behind a backlogged queue is seen by every pop decided
+after its commit cycle (interface specification, section 8.1). The model
+fails a pop that then leaves the queue without a REPLACE, and
+``corner_enq_last_pop`` moves the commit across that pop. The rate tests run
+on the full build only, because the 32 descriptors of the small build cannot
+hold a backlog through a window of thousands of cycles.
+
+4.6.1 Visibility probes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``visibility_two_cycles`` keeps four background queues backlogged and pops
+them in every cycle, feeding each new beat to the queue with the fewest
+descriptors, because SRPT would otherwise drain the shortest. A probe is a
+beat of length 0 to an empty queue whose key is below every background key
+(rank 20,000 against 30,000 under HOST, class 0 against class 7 under SP,
+the window base under WFQ with the background tags kept apart, budget 0
+against 4,000 ticks under EDF, and 0 against 24 or more units under SRPT).
+The pop two cycles after the probe's insert must take it, and the model
+counts each such pop as ``pop_at_visibility`` when no other visible key is
+as small. Before every probe the dequeue stream is held until the background
+holds 24 descriptors (small build) or 64 (full build). Each policy also sends
+10 bursts of three probes, so that a push waits behind a pop and the turn
+rule of section 2.3 decides. Both builds measured 7 cycles from acceptance
+to insert and 9 to the pop under every policy. The test fails when a probe is
+not taken two cycles after its insert, when fewer ``pop_at_visibility`` pops
+than probes are counted, or when a policy reaches ``push_after_pop_turn``
+fewer times than it sent bursts.
 
 4.7 PIFO tree testbench
 -----------------------
@@ -626,6 +702,11 @@ enable_refused_after_walk   a held enable refused at the walk end   reg_w1c_enab
 status_store_full           a beat answered STORE_FULL              dr05_store_full_skew
 disable_flush               a disable with descriptors queued       dr06_disable_race
 recheck                     a walk ends                             dr08_walker_progress
+pop_at_visibility           a pop takes an entry in its first       visibility_two_cycles
+                            visible cycle, below every other
+                            visible key
+push_after_pop_turn         a head arrival enters after a pop that  visibility_two_cycles
+                            passed it
 =========================== ======================================= ===================
 
 The model also counts every tree operation kind, every status code, stale
@@ -681,7 +762,8 @@ cycles
 
 The decision rates hold for each of the five policies, which ``make test``
 prints on separate lines. A rate of 0.995 or more over the measured window
-counts as one pop per cycle. (1) Measured at commit faf123b with
+counts as one pop per cycle in the rate tests, and ``rate_every_cycle`` and
+``rate_every_cycle_all`` require a pop in every cycle of it (section 4.6). (1) Measured at commit faf123b with
 ``make build/results/top_rate_same_path_full_s1.result`` and
 ``make build/results/top_sr5_sp_subtree_rate_full_s1.result``. A pop follows
 the path of the pop before it when the tree monitor (``jf_tree_mon``) reports

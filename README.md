@@ -84,12 +84,13 @@ with the make target that measured it.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000 | `make test` |
-| pops per cycle, every beat opens a new queue | 0.5 or more | 1.000 | `make test` |
+| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window | `make test` |
+| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000, no two pops more than 1 cycle apart | `make test` |
 | pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 (0.995 over the window) | 1.000 and 1.000 | `make test` |
 | share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600) | `make test` |
 | tree head-forwarding chains of depth 1, 2, 3 and 4 in the tree testbench | each reached | 46,040, 34,751, 70,985 and 83,136 | `make test` |
-| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles | `make test` |
+| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles, never more than 2 apart | `make test` |
+| push visible to pops 2 cycles after its insert, every policy | every probe taken then | 200 of 200 probes in each build, 9 cycles from acceptance to pop | `make test` |
 | enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` |
 | largest enqueue-to-dequeue latency over all top-level tests | printed | 34,374 cycles (held dequeue stream) | `make test` |
 | every pop takes the minimum visible key | every pop | every pop checked, no error | `make test` |
