@@ -506,8 +506,8 @@ counts pop decisions from the first pop after a held dequeue stream is
 released (or from the 2,000th beat of the new-queue stream) and ends before
 the backlog or the stream runs out, so filling and draining are left out. A
 window without a pop fails each test. The values were measured through the
-result targets of ``make test`` (``make build/results/<test>.result``) on the
-commit that added ``rate_every_cycle``, and hold for every policy.
+result targets of ``make test`` (``make build/results/<test>.result``) at
+commit d413f51, and hold for every policy.
 
 ==================================== =========================== ====================================== ===================
 Target                               Test                        Fails when                             Measured
@@ -532,7 +532,8 @@ a push visible 2 cycles after insert every top-level test        a pop takes an 
 a push visible 2 cycles after insert visibility_two_cycles       a probe not taken exactly 2 cycles     200 of 200, both
                                                                  after its insert                       builds
 16 cycles, enqueue to dequeue, idle  latency_idle                a beat more than 16 cycles from        11 cycles, both
-                                                                 acceptance to its first valid cycle    builds
+                                                                 acceptance to its first valid cycle,   builds
+                                                                 or any of its 100 beats not popped
 ==================================== =========================== ====================================== ===================
 
 A descriptor linked behind a backlogged queue is seen by every pop decided

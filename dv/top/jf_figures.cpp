@@ -590,15 +590,18 @@ JF_TEST(latency_idle) {
   h.reset();
   uint64_t worst = 0;
   uint32_t nq    = uint32_t(build_sizes().queues);
+  uint64_t popped = 0;
   for (uint32_t policy = 0; policy < 5; policy++) {
     h.set_policy(policy);
     for (int i = 0; i < 20; i++) {
       h.settle();
       h.run(20);
+      uint64_t pops   = h.model().live_pops_total;
       uint64_t before = h.model().max_latency;
       h.model().max_latency = 0;
       h.send(uint32_t(h.pick(0, nq - 1)), uint32_t(h.pick(0, 1500)), uint32_t(h.pick(0, 65535)));
       h.settle();
+      popped += h.model().live_pops_total - pops;
       worst = std::max(worst, h.model().max_latency);
       h.model().max_latency = std::max(before, h.model().max_latency);
     }
@@ -607,6 +610,9 @@ JF_TEST(latency_idle) {
   snprintf(line, sizeof(line), "latency_idle cycles=%llu", (unsigned long long)worst);
   h.metric(line);
   if (worst > 16) h.fail("idle-port latency %llu cycles misses 16", (unsigned long long)worst);
+
+  // A beat refused or lost would leave no latency behind
+  if (popped != 100) h.fail("%llu of 100 idle-port beats were popped", (unsigned long long)popped);
 }
 
 // ============================================================================
