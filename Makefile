@@ -35,7 +35,7 @@ OPENROAD       ?= openroad
 VERILATOR_TEST_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) \
                         --x-assign unique --x-initial unique
 
-.PHONY: all lint elab test synth pnr clean help
+.PHONY: all lint elab test synth pnr pnr_check clean help
 .DELETE_ON_ERROR:
 
 all: lint elab test
@@ -46,6 +46,7 @@ help:
 	@echo "make test    every self-checking test under dv/"
 	@echo "make synth   full-size synthesis and timing at the slow corner (long)"
 	@echo "make pnr     OpenROAD flow on one unit, PNR_TOP=<unit> PNR_SIZE=small|full (long)"
+	@echo "make pnr_check  sign-off checks alone on the layout of a previous make pnr"
 	@echo "Fragments under dv/ and formal/ add their own targets, such as make formal"
 
 # ============================================================================
@@ -251,6 +252,11 @@ pnr:
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_REPORT)
 	$(MAKE) -C $(FLOW_HOME) $(PNR_VARS) finish
+	@$(MAKE) --no-print-directory pnr_check
+
+# The checks alone, on the layout a previous make pnr left in PNR_DIR
+pnr_check:
+	@rm -f $(PNR_REPORT)
 	$(MAKE) -C $(FLOW_HOME) $(PNR_VARS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl
 	@grep -qx PASS $(PNR_REPORT) || { echo "pnr: sign-off checks failed"; exit 1; }
 
