@@ -2,8 +2,6 @@
 # pnr_check.tcl : sign-off checks of the finished layout
 # ============================================================================
 
-source $::env(SCRIPTS_DIR)/load.tcl
-
 # The report is opened before anything is read, so a run that stops early
 # leaves a FAIL line and never an older PASS
 set failures {}
@@ -41,7 +39,6 @@ proc load_layout {} {
   if {[file exists $::env(PLATFORM_DIR)/derate.tcl]} {
     log_cmd source $::env(PLATFORM_DIR)/derate.tcl
   }
-  source $::env(PLATFORM_DIR)/setRC.tcl
   set_propagated_clock [all_clocks]
   return 1
 }
@@ -75,20 +72,26 @@ proc load_parasitics {} {
   read_spef $spef
 
   # Drivers without a load (clkload cells, unused inputs) carry no
-  # parasitics and are left out
+  # parasitics and are left out. A partly annotated net counts as one.
   sta::with_output_to_variable text {
     report_parasitic_annotation -report_unannotated
   }
-  if {![regexp {Found \d+ unannotated drivers} $text]} {
+  if {![regexp {Found \d+ unannotated drivers} $text]
+      || ![regexp {Found (\d+) partially unannotated drivers} $text -> partial]} {
     fail "parasitic annotation not reported"
     row "unannotated nets" -
     return
   }
   set block [ord::get_db_block]
-  set unannotated 0
+  set unannotated $partial
+  set listing 0
   foreach line [split $text "\n"] {
+    if {[string match "Found *" $line]} {
+      set listing [regexp {^Found \d+ unannotated} $line]
+      continue
+    }
     set name [string trim $line]
-    if {$name eq "" || [string match "Found *" $name]} {
+    if {!$listing || $name eq ""} {
       continue
     }
     set pin [find_driver_pin $block $name]
@@ -271,7 +274,7 @@ proc run_checks {} {
   check_slack
 }
 
-if {[catch run_checks message]} {
+if {[catch {source $::env(SCRIPTS_DIR)/load.tcl; run_checks} message]} {
   fail "check stopped: [lindex [split $message \n] 0]"
 }
 
