@@ -1370,13 +1370,44 @@ a 2,778 ps clock, and port delays of 30 percent of the period (maximum) and
 5 percent (minimum) on every data port. The config is the same for every
 unit and size, and the SDC sets no timing exception.
 
-``syn/pnr_check.tcl`` reads the final layout with its extracted parasitics
-and writes ``jf_signoff.rpt`` in the unit's report folder. The layout passes
-when every signal net of two or more pins carries wires, the router's DRC
-report lists no violation, and the worst setup and hold slack over every path
-group (clock, reset recovery and removal, ports) is 0 or more at the WC and
-BC corners. The report also counts standard cells (without fill and tap
-cells), macros and their area.
+``syn/pnr_check.tcl`` runs at the end of ``make pnr`` and writes
+``jf_signoff.rpt`` in the unit's report folder, ending in ``PASS`` or in a
+``FAIL`` line that gives every reason. ``make pnr_check`` runs it alone on the
+layout that an earlier ``make pnr`` left in the build folder. It reads the
+final layout (``6_final.odb``), the project SDC rather than the copy that the
+flow wrote, the parasitics that the flow extracted from the final layout
+(``6_final.spef``) and the router's DRC report (``5_route_drc.rpt``). The
+report is written before anything is read, so a check that stops early leaves
+a ``FAIL`` line and never an older ``PASS``. The layout passes when every
+check below holds.
+
+=========== ==================================================================
+Check       Pass condition
+=========== ==================================================================
+Wires       Every net of two or more pins carries wires. Only power and ground
+            nets are left out, so clock and reset nets are counted.
+Placement   Every instance is placed, and ``check_placement`` finds no fault.
+Router DRC  The report exists and lists no violation, and its count equals the
+            DRC markers that the router stored in the layout. A report that is
+            not empty but holds no violation entry is unreadable and fails.
+Parasitics  The SPEF is no older than the layout, and every driver with a load
+            is fully annotated from it.
+Constraints The clock exists, and ``check_setup`` reports no port without a
+            delay, no unconstrained endpoint, no unclocked register and no
+            combinational loop.
+Slack       The worst setup and hold slack over every path group (clock, reset
+            recovery and removal, ports) is 0 or more at the WC corner and at
+            the BC corner, with propagated clocks.
+=========== ==================================================================
+
+The report also counts standard cells (without fill and tap cells), macros
+and their area. The check does not find a net whose wires miss one of its
+pins, and it does not check slew, capacitance or fan-out limits. Run alone on
+the final ``jf_regs`` layout, the router's own checker (``drt::check_drc``)
+lists 63 violations on M2 and M3 (48 end-of-line keep-out, 10 metal spacing,
+4 corner spacing and 1 end-of-line spacing) where the router's report lists
+none. The cause has not been found. ``make pnr`` does not run that checker,
+which took 215 s and 9.8 GB on this small unit.
 
 13.1 Results
 ------------
@@ -1391,10 +1422,11 @@ jf_qm   small 7240818 32,692 4,566.8  +568.0   +40.4   +1,030.2 +22.3   0   2 h 
 jf_regs small ef01632 9,866  1,377.7  +1,561.6 +29.2   +1,759.2 +23.6   0   28 min     pass
 ======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 
-Both layouts were finished before the check took the worst slack over every
-path group, and their figures come from the current check run again on the
-finished layouts. The worst setup path of ``jf_qm`` ends at the
-``qm_qop_rdata`` output, whose budget is the 30 percent output delay. Both
+Both layouts were finished under earlier versions of the check, and their
+figures come from the current check, run again with ``make pnr_check`` on
+copies of the finished layouts. Both still pass with the same figures. The
+worst setup path of ``jf_qm`` ends at the ``qm_qop_rdata`` output, whose
+budget is the 30 percent output delay. Both
 units have changed since those commits (renamed signals, and the AXI4-Lite
 port of ``jf_regs`` moved into ``jf_regs_axil``), so their layouts are to be
 repeated on the release RTL.
@@ -1402,10 +1434,64 @@ repeated on the release RTL.
 ``jf_tree``, ``jf_deq`` and ``jf_reclaim`` passed on an earlier RTL, with a
 check that read the slack of the first path group only, which can be the
 reset recovery group. Their figures were not kept, so they count as not
-signed off until they are laid out again. ``jf_rank`` and ``jf_aft`` have not
-been laid out.
+signed off until they are laid out again. ``jf_rank`` has not been laid out
+to the end (one run was stopped during detailed routing), and ``jf_aft`` has
+not been laid out.
 
-13.2 Full size
+13.2 Runs on faulty layouts
+---------------------------
+
+The check was run on copies of the ``jf_regs`` layout of section 13.1 and of
+a ``jf_rank`` layout that was stopped during detailed routing, each with the
+fault given below, through the same flow variables as ``make pnr_check``. An
+SDC fault was put in the project SDC (passed as ``SDC_FILE``) and, where
+stated, in the flow's copy as well. Every run failed with the reason shown.
+The last column gives the result of the previous version of the check, which
+read the flow's SDC copy, skipped clock nets, read only the corners listed in
+``CORNERS`` and counted a DRC report in an unknown format as clean.
+
+======= ======================================= ================================ ==========
+Layout  Fault                                   Reason reported                  Previous
+======= ======================================= ================================ ==========
+jf_rank stopped in detailed routing, no final   no final layout                  no report
+        layout
+jf_rank global-route database copied as the     20196 unrouted nets, no router   no report
+        final layout                            DRC report, no router DRC
+                                                markers in the layout, no
+                                                parasitics
+jf_regs one violation added to the DRC report   1 router DRC violations, 0       fail
+                                                router DRC markers in the layout
+jf_regs DRC report replaced by one violation    router DRC report not readable   pass
+        in JSON form
+jf_regs DRC report deleted                      no router DRC report             fail
+jf_regs 1,000 ps clock in both SDCs             negative setup slack at WC,      fail
+                                                negative hold slack at WC and BC
+jf_regs 1,000 ps clock in the project SDC only  as above                         pass
+jf_regs output delays removed from both SDCs    114 output ports missing         pass
+                                                set_output_delay, 114
+                                                unconstrained endpoints
+jf_regs wires of clock net                      1 unrouted nets                  pass
+        ``clknet_3_1__leaf_clk`` deleted
+jf_regs wires of signal net ``_00096_`` deleted 1 unrouted nets                  fail
+jf_regs one flip-flop set unplaced              1 unplaced instances, placement  pass
+                                                check failed
+jf_regs SPEF deleted                            no parasitics                    no report
+jf_regs SPEF dated before the layout            parasitics older than the layout pass
+jf_regs SPEF of the ``jf_qm`` layout            9989 nets without parasitics     pass
+jf_regs ``CORNERS`` empty                       no WC corner, no BC corner       pass
+jf_regs layout deleted, a ``PASS`` report left  no final layout                  old
+        from an earlier run, and the check run                                   ``PASS``
+        without the delete of ``make``                                           kept
+======= ======================================= ================================ ==========
+
+Where the previous version gave no report it stopped on a missing file, so
+``make`` failed without a reason in the report. In the last row it also
+stopped, and the ``PASS`` from the earlier run stayed in the report. The
+tighter clock fails hold as well as setup, because the port delays are
+fractions of the period, so the minimum input and output delays fall from
+139 ps to 50 ps.
+
+13.3 Full size
 --------------
 
 The full-size netlist of ``make synth`` at commit 5157bd5 gives the unit

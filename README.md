@@ -72,7 +72,8 @@ SymbiYosys proofs at the small sizes, with one and with two RAM levels in the
 tree, each stating its depth. `make synth` (full-size synthesis and timing)
 and `make pnr PNR_TOP=<unit>` (the OpenROAD flow on one unit of the
 reduced-size build, or of the full-size build with `PNR_SIZE=full`, from one
-config and one SDC) run outside CI, and so do
+config and one SDC) run outside CI. `make pnr_check` repeats the sign-off
+checks alone on the layout that `make pnr` left. Also outside CI are
 `make fidelity-sweep` (the EDF fidelity test on generated workloads of other
 seeds and loads) and `make gls` (top-level tests and a reset from unknown
 state on the synthesized netlist of the reduced-size build).
@@ -110,7 +111,10 @@ Each unit is laid out alone with `make pnr PNR_TOP=<unit>`, because the
 whole block is far above the 40,000 cells that route on this machine. The
 sign-off needs every net routed, no router DRC violation, and setup and hold
 slack of 0 or more at the WC and BC corners, at 2,778 ps with the SDC's port
-delays. The table gives the layouts completed (slack in ps).
+delays. The check also fails on an unplaced cell, a net without parasitics, an
+unconstrained port or endpoint, and a DRC report that disagrees with the
+router's markers in the layout. The table gives the layouts completed (slack
+in ps), both checked again with the current check.
 
 | Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -165,6 +169,10 @@ listed below (slack in ps).
   jf_qm and jf_regs passed on earlier commits. jf_tree, jf_deq and jf_reclaim
   passed on an earlier RTL with a check that read the slack of the first path
   group only, so they are not signed off until laid out again.
+- Run alone on the final jf_regs layout, the router's own DRC checker
+  (`drt::check_drc`) lists 63 spacing and end-of-line violations on M2 and
+  M3, where the router's report lists none. The cause has not been found, and
+  `make pnr` does not run that checker (verification document, section 13).
 - Gate-level simulation (`make gls`) covers the synthesized netlist of the
   reduced-size build with hierarchy kept, at zero delay, not the flattened
   netlist that `make pnr` lays out. Only two top-level tests run on it, and of
