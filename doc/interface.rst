@@ -229,7 +229,9 @@ The replacement of a REPLACE is the next descriptor of *q* with its own key.
 When a pop removes the last descriptor of its queue, or is stale, and a head
 arrival is waiting, the pop is issued as a REPLACE that inserts the waiting
 head arrival instead. A head arrival (section 8.1) is otherwise inserted by a
-PUSH. When pushes and pops both wait they take turns.
+PUSH. A head arrival committed in cycle *c* waits from cycle *c* + 2, the
+cycle after it enters the push FIFO. When pushes and pops both wait they take
+turns, so no two pops in a row pass a waiting head arrival.
 
 6 Rank policies
 ===============
