@@ -12,6 +12,11 @@ COV_PLAN     := doc/verification.rst
 COV_MINIMUM  := 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
+# COV_EXCLUSIONS=files keeps only the exclusions of whole files (the macro
+# models) and reports below report_files, beside the full report
+COV_EXCLUSIONS ?= all
+COV_REPORT   := $(COV_DIR)/report$(if $(filter files,$(COV_EXCLUSIONS)),_files)
+
 # Data file interval in cycles for testbenches that never call final()
 COV_PERIOD_qm := 500
 
@@ -117,7 +122,7 @@ coverage-report: $(COV_RESULTS)
 	  || { cat $(COV_DIR)/merge.log; exit 1; }; \
 	status=0; \
 	python3 $(COV_SCRIPT) --data $(COV_DIR)/merged.dat --exclude $(COV_EXCLUDE) \
-	  --plan $(COV_PLAN) --minimum $(COV_MINIMUM) --work $(COV_DIR)/report \
+	  --plan $(COV_PLAN) --minimum $(COV_MINIMUM) --work $(COV_REPORT) --exclusions $(COV_EXCLUSIONS) \
 	  --tool $(VERILATOR_COVERAGE) $$logs || status=1; \
 	failed=$$(grep -lx FAIL $(COV_RESULTS) | xargs -r -n 1 basename | sed 's/\.result$$//'); \
 	if [ -n "$$failed" ]; then echo "coverage: failed tests:" $$failed; status=1; fi; \

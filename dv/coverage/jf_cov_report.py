@@ -342,11 +342,15 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--tool", default="verilator_coverage")
     parser.add_argument("--log", action="append", default=[])
+    parser.add_argument("--exclusions", choices=("all", "files"), default="all",
+                        help="apply every exclusion, or only those of whole files")
     args = parser.parse_args()
     os.makedirs(args.work, exist_ok=True)
 
     # Points of the RTL
     exclusions = read_exclusions(args.exclude)
+    if args.exclusions == "files":
+        exclusions = [rule for rule in exclusions if rule.selector == "file"]
     sources = {}
     for rule in exclusions:
         rule.place(sources)
