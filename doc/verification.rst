@@ -896,8 +896,14 @@ is not reached, when a run fails, crashes or leaves no data file (unless the
 test is listed as a known failure), or when a report line cannot be read. Its
 rules, report script and exclusion list are kept in ``dv/coverage/``. The
 per-file data, the uncovered points and the annotated sources are written to
-``build/coverage/report/``. With ``JOBS=2`` the target took 7 to 10 minutes
+``build/coverage/report/``. With ``JOBS=2`` the target took 7 to 14 minutes
 on a loaded 8-core machine, most of it in the builds.
+
+``COV_EXCLUSIONS=files`` applies only the exclusions that name a whole file,
+which are the macro models, and writes its report to
+``build/coverage/report_files/``. The runs are shared with the full report, so
+after ``make coverage`` the second report takes seconds. The same checks
+apply to it.
 
 9.1 Runs
 --------
@@ -937,26 +943,34 @@ assignments included. Toggle coverage is not measured. ``jf_pifo_top.v`` and
 -----------
 
 The figures below were measured with ``make coverage`` under ``.ci/run`` at
-commit 5883d5f, on which every run passed, and count the exclusions of
-section 9.4 out.
+commit 5883d5f, on which every run passed, and again with ``JOBS=2`` at
+commit 648f001, with the same counts. The RTL did not change between the two
+commits. The first pair of columns counts every exclusion of section 9.4 out.
+The second pair leaves out only the macro models and comes from
+``make coverage COV_EXCLUSIONS=files`` at 648f001.
 
-======== ============== ================
-Unit     Lines          Branches
-======== ============== ================
-qm       385 of 385     158 of 158
-rank     154 of 154     103 of 103
-aft      94 of 94       66 of 66
-tree     327 of 327     160 of 160
-deq      49 of 49       20 of 20
-reclaim  89 of 89       32 of 32
-regs     368 of 368     164 of 164
-lib      32 of 32       24 of 24
-total    1,498 (100%)   727 (100%)
-======== ============== ================
+======== ============== ============== ================ ================
+\        Every exclusion               Macro models only
+-------- ----------------------------- ---------------------------------
+Unit     Lines          Branches       Lines            Branches
+======== ============== ============== ================ ================
+qm       385 of 385     158 of 158     385 of 388       158 of 161
+rank     154 of 154     103 of 103     154 of 154       103 of 103
+aft      94 of 94       66 of 66       94 of 94         66 of 66
+tree     327 of 327     160 of 160     327 of 372       160 of 165
+deq      49 of 49       20 of 20       49 of 49         20 of 20
+reclaim  89 of 89       32 of 32       89 of 89         32 of 32
+regs     368 of 368     164 of 164     368 of 369       164 of 165
+lib      32 of 32       24 of 24       32 of 108        24 of 60
+total    1,498 (100%)   727 (100%)     1,498 of 1,623   727 of 772
+                                       (92.3%)          (94.2%)
+======== ============== ============== ================ ================
 
-With only the macro models left out, the totals were 93.0 percent of 1,589
-lines and 94.3 percent of 752 branches at commit 95ee9f8. That figure was
-not measured again at 5883d5f. Every cover point of section 5 was reached.
+The points between the two pairs are the constant functions, the unreachable
+defaults, the leaf push arm and the start-only blocks of section 9.4, and none
+of them was hit. On the earlier RTL of commit 95ee9f8 the second pair gave
+93.0 percent of 1,589 lines and 94.3 percent of 752 branches. Every cover
+point of section 5 was reached.
 
 A few points are reached by unit tests only. The register testbench holds a
 per-queue read while a per-queue write takes the port, and the other way

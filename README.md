@@ -96,7 +96,7 @@ with the make target that measured it.
 | SP priority inversions, 10 queues and 1,000 packets | 0 | 0 | `make test` |
 | EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` |
 | EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` |
-| RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out, on an earlier commit) | `make coverage` |
+| RTL line and branch coverage | 90 % | 100 % after listed exclusions (92.3 % and 94.2 % with only the macro models left out) | `make coverage`, `COV_EXCLUSIONS=files` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
 | bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 16 of 16 passed in one run, 10 min 43 s | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` |
