@@ -1040,16 +1040,38 @@ killed when its test fails, including by the testbench's cycle watchdog. A
 build error or a wall-clock time-out is not a kill and fails the target, and
 so does a survivor that is not waived.
 
-The last run killed 29 of the 30 live rows. Row M05 (the turn bit between
-register operations and rechecks in ``jf_qm``) survives and is waived,
-because a requester that has just been granted does not request in the next
-cycle, so the two sources alternate without the bit and the ports leave their
-order free. The run at commit 5883d5f took 14 minutes on 4 parallel jobs
-under ``.ci/run``, on a machine that also ran a synthesis. Row M15
-(``jf_rank_clamp``) left the run at that commit because its line is gone, and
-row M33 (``jf_tree_ahead``), which had been retired when its names were
-renamed, follows its line again. The replacement row for M15 in the rank
-engine's datapath has not been drawn yet.
+A replacement row is drawn by the same script with ``--unit``, ``--class``
+and ``--count`` set to the unit and class of the rows it replaces and with a
+seed not used before. The script picks the line and the operator, and the
+row's note names the row that it replaces.
+
+The run at commit 648f001 gave the outcomes below.
+
+=========== ==== ==================================================
+Outcome     Rows Ids
+=========== ==== ==================================================
+killed      30   M01 to M04, M06 to M14, M16 to M24, M28 to M35
+waived      1    M05
+survived    0
+line gone   4    M15, M25, M26, M27 (not run)
+=========== ==== ==================================================
+
+Every killed row failed its own test at a testbench check against the
+reference model or a bound assertion, and none by the cycle watchdog. With
+``MUTANT_JOBS=2`` the run took 22 minutes on a loaded 8-core machine. Row M05
+(the turn bit between register operations and rechecks in ``jf_qm``)
+survives and is waived, because a requester that has just been granted does
+not request in the next cycle, so the two sources alternate without the bit
+and the ports leave their order free.
+
+Row M35 replaces M15, whose line in ``jf_rank_clamp`` was removed when the
+clamp tests became sign bits of sums over the window register pairs. It was
+drawn with seed 4 on commit c78aa9b from the datapath lines of the rank
+engine. The script picked the update of ``round_base_old`` in
+``jf_rank_window``, which holds the popped round for the SP class base, and
+swapped its mux arms, so its operator differs from the subtraction of M15.
+``rank_small`` kills it at cycle 4,181 of seed 2, where the class round base
+differs from the reference model.
 
 11 Formal proofs
 ================

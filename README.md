@@ -97,7 +97,7 @@ with the make target that measured it.
 | EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` |
 | EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (92.3 % and 94.2 % with only the macro models left out) | `make coverage`, `COV_EXCLUSIONS=files` |
-| one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
+| one-line mutants killed | 30, at most 2 waived | 30 killed, 1 waived, of 31 live rows | `make mutants` |
 | bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 16 of 16 passed in one run, 10 min 43 s | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` |
@@ -183,9 +183,6 @@ listed below (slack in ps).
   with `JOBS=8`, all 16 jobs passed in 10 min 43 s, the longest
   (pifo_preload_shape) in 442 s. In a `.ci/run` beside a synthesis,
   pifo_preload_shape and tree_sp reached the limit.
-- Mutant row M15 of the rank engine left the run because its line is gone,
-  and its replacement row has not been drawn yet (`make mutants` runs 30
-  live rows).
 - Mutant M05 (the turn bit between register operations and rechecks) is
   waived: the two sources alternate without it, and their order is free at
   the ports.
