@@ -201,7 +201,9 @@ test:
 # Synthesis and timing, full size
 # ============================================================================
 
-SYNTH_DIR := $(BUILD)/synth
+# SYNTH_FLATTEN: none (every module kept), tree or units, see syn/synth.tcl
+SYNTH_FLATTEN ?= none
+SYNTH_DIR     := $(BUILD)/synth$(if $(filter-out none,$(SYNTH_FLATTEN)),_$(SYNTH_FLATTEN))
 
 # Reports stay in place when the clock is missed, and the target fails
 synth: $(SYNTH_DIR)/timing.rpt
@@ -214,7 +216,7 @@ $(SYNTH_DIR)/$(TOP).v: $(RTL_SOURCES) syn/synth.tcl
 	@mkdir -p $(@D)
 	@echo "synth: yosys, log in $(SYNTH_DIR)/synth.log"
 	@TMPDIR=/tmp TERM=xterm TOP=$(TOP) RTL_F=$(RTL_F_FULL) DEFINES="$(MACRO_DEFINE)" \
-	  MACRO_LIBS="$(MACRO_LIBS)" FLOW_HOME=$(FLOW_HOME) PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(SYNTH_DIR) \
+	  FLATTEN=$(SYNTH_FLATTEN) MACRO_LIBS="$(MACRO_LIBS)" FLOW_HOME=$(FLOW_HOME) PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(SYNTH_DIR) \
 	  $(YOSYS) -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl > /dev/null 2>&1 \
 	  || { grep -E -A8 '^ERROR|error:' $(SYNTH_DIR)/synth.log | head -40; exit 1; }
 

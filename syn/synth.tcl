@@ -58,6 +58,30 @@ hierarchy -check -top $top
 # Generic synthesis, hierarchy kept for per-unit reports
 # ----------------------------------------------------------------------------
 
+# FLATTEN maps a unit's submodules together with it, as the layout flow does
+# for the one unit it lays out: none keeps every module, tree flattens
+# jf_tree only, units flattens each unit and keeps the unit boundaries
+set flatten none
+if {[info exists ::env(FLATTEN)] && $::env(FLATTEN) ne ""} {
+  set flatten $::env(FLATTEN)
+}
+switch -- $flatten {
+  none {}
+  tree {
+    yosys proc
+    setattr -mod -set keep_hierarchy 1 * *\$$top.u_tree.* %d
+    flatten -noscopeinfo
+  }
+  units {
+    yosys proc
+    setattr -set keep_hierarchy 1 $top/t:jf_*
+    flatten -noscopeinfo
+  }
+  default {
+    error "FLATTEN must be none, tree or units, not $flatten"
+  }
+}
+
 synth -top $top -noabc
 opt_clean -purge
 
