@@ -210,7 +210,26 @@ outputs    +1,463.6   response FIFO pointer, ``m_rsp_tdata``
 Before the flip-flop levels moved into ``jf_tree_ff`` (commit 5157bd5) the
 worst slack was +182.8 ps on the same path. Synthesis maps every module on
 its own against the whole period, so logic on a path that crosses a module
-boundary is mapped for area, and the new boundary cost about 130 ps.
+boundary is mapped for area. ``SYNTH_FLATTEN`` selects how ``make synth``
+maps the boundaries, and the table below gives the three ways on the RTL of
+commit c78aa9b (the logic is unchanged since). The layout flow maps the unit
+it lays out as one module, which is the ``units`` row.
+
+============= ========== ========== ========== ====================================
+SYNTH_FLATTEN Worst (ps) jf_tree    jf_rank    Worst path
+============= ========== ========== ========== ====================================
+none          +52.3      +52.3      +260.6     the path of the table above
+tree          +87.1      +311.6     +87.1      tree SP mode register and its buffer
+                                               chain of about 1.2 ns, SP round base
+                                               register of the rank window
+units         -107.8     +61.2      -107.8     rank window register, clamp, serial
+                                               AND-OR chain in ``jf_aft``, SP class
+                                               live count in ``jf_rank``
+============= ========== ========== ========== ====================================
+
+The clock is therefore met only with the hierarchy kept. Replicating the SP
+mode register per tree level, and a balanced form of the chain in ``jf_aft``,
+are the next changes and have not been made.
 
 The paths into the flip-flop levels share one tail. The inserted key is
 compared with the forwarded heads (about 350 ps), the head is selected (about

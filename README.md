@@ -144,10 +144,20 @@ macros) are too large. The verification document (section 13) gives the details.
   current RTL), well short of the margin of about 280 ps, a tenth of the
   period, that wires are expected to take. The worst path runs from the
   payload read of the pop candidate through the SRPT backlog of the refill to
-  a level-2 register of the tree. Before the flip-flop levels of the tree
-  were moved into `jf_tree_ff` the same path had +182.8 ps. Synthesis maps
-  each module on its own, so the new module boundary on this path cost about
-  130 ps.
+  a level-2 register of the tree. The figure depends on how synthesis maps
+  the module boundaries, because abc maps every module alone and maps a path
+  that leaves a module for area. With the tree as one module
+  (`make synth SYNTH_FLATTEN=tree`) the worst slack is +87.1 ps: the tree's
+  own worst path rises to +311.6 ps, and the worst path then starts at the
+  tree's SP mode register, which drives every key comparator through a buffer
+  chain of about 1.2 ns, and ends at an SP round base register of the rank
+  window. With every unit as one module (`make synth SYNTH_FLATTEN=units`),
+  as the layout flow maps the unit it lays out, the clock is missed by
+  -107.8 ps, on a path from the rank window through the clamp and a serial
+  AND-OR chain in jf_aft back to an SP class live count in jf_rank. Both
+  variants were run on the RTL of commit c78aa9b, whose logic is unchanged
+  since. A copy of the SP mode register for each tree level, and a
+  restructured chain in jf_aft, are the next changes and have not been made.
 
 The worst path ending in each unit, from `make synth` on the current RTL, is
 listed below (slack in ps).
