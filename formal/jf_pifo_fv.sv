@@ -20,6 +20,26 @@ module jf_pifo_fv #(
 
   localparam int EW = JF_ENTRY_W;
 
+  // Property groups. A job that defines one group macro checks that group
+  // alone, and a job that defines none checks every group but the two queue
+  // groups.
+`ifndef JF_FV_QUEUES
+`ifndef JF_FV_GENERATIONS
+`ifndef JF_FV_ACCOUNTING
+`ifndef JF_FV_NODES
+`ifndef JF_FV_HEAP
+`ifndef JF_FV_WINDOW
+`define JF_FV_ACCOUNTING
+`define JF_FV_NODES
+`define JF_FV_HEAP
+`define JF_FV_WINDOW
+`endif
+`endif
+`endif
+`endif
+`endif
+`endif
+
   // ==========================================================================
   // Design under test
   // ==========================================================================
@@ -129,7 +149,7 @@ module jf_pifo_fv #(
       (JF_DCOUNT_W + 2)'(u_dut.qm_dbg_queued) + (JF_DCOUNT_W + 2)'(u_dut.aft_dbg_inflight) +
       (JF_DCOUNT_W + 2)'(u_dut.rcl_dbg_held);
 
-`ifndef JF_FV_QUEUES
+`ifdef JF_FV_ACCOUNTING
   entries_accounted :
   assert property (@(posedge clk) disable iff (!rst_n) accounted == (JF_DCOUNT_W + 2)'(JF_DESCS));
   walker_list_held :
@@ -263,21 +283,35 @@ module jf_pifo_fv #(
 `ifdef JF_FV_QUEUES
   one_live_entry_per_backlogged_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || one_entry_each);
+`endif
+
+`ifdef JF_FV_GENERATIONS
   one_entry_per_queue_generation :
   assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || queue_gen_unique);
-`else
+`endif
+
+`ifdef JF_FV_NODES
   tree_nodes_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) ff_sorted && (!ram_idle || ram_sorted));
   tree_tags_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) ff_tags);
-  tree_counters_match :
-  assert property (@(posedge clk) disable iff (!rst_n) ff_counts && (!ram_idle || ram_counts));
-  tree_heap_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ff_heap && (!ram_idle || ram_heap));
   tree_head_mirror :
   assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || ram_mirror);
+`endif
+
+`ifdef JF_FV_HEAP
+  tree_heap_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_heap && (!ram_idle || ram_heap));
+`endif
+
+`ifdef JF_FV_ACCOUNTING
+  tree_counters_match :
+  assert property (@(posedge clk) disable iff (!rst_n) ff_counts && (!ram_idle || ram_counts));
   tree_count_matches_root :
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.u_tree.count_q == 16'(root_total));
+`endif
+
+`ifdef JF_FV_WINDOW
   keys_within_half_window :
   assert property (@(posedge clk) disable iff (!rst_n) !ram_idle || keys_in_window);
 `endif

@@ -6,9 +6,12 @@
 mode cover
 depth 28
 timeout 600
+vcd_sim on
 
 [engines]
-smtbmc yices
+# Bitwuzla reaches the deepest cover about four times sooner than Yices.
+# It is slow to give the values for a trace, so the traces are simulated.
+smtbmc bitwuzla
 
 [script]
 read_slang -D JF_CFG_SMALL -I . -G PRELOAD=6 --top jf_pifo_fv jf_pifo_fv.sv jf_tree_fv_shape.sv -f rtl_files.f

@@ -12,7 +12,9 @@ depth 7
 timeout 600
 
 [engines]
-abc bmc3
+# CaDiCaL decides the last step of the SP task about ten times faster than
+# the default solver of bmc3, which is slower on the deeper jobs.
+abc bmc3 -c
 
 [script]
 host: read_slang -D JF_CFG_SMALL -I . --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f

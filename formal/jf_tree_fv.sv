@@ -23,6 +23,18 @@ module jf_tree_fv #(
 
   `include "jf_tree_fv_geometry.svh"
 
+  // Property groups. A job that defines one group macro checks that group
+  // alone, and a job that defines none checks them all.
+`ifndef JF_FV_OUTPUTS
+`ifndef JF_FV_ORDER
+`ifndef JF_FV_NODES
+`define JF_FV_OUTPUTS
+`define JF_FV_ORDER
+`define JF_FV_NODES
+`endif
+`endif
+`endif
+
   // verilog_format: off
   localparam int EW       = JF_ENTRY_W;
   localparam int KEY_LSB  = JF_ENTRY_KEY_LSB;
@@ -283,25 +295,27 @@ module jf_tree_fv #(
     end
   end
 
-`ifndef JF_FV_NO_OUTPUTS
+`ifdef JF_FV_OUTPUTS
   count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) count == 16'(live_count) && empty == (live_count == 0));
   pop_takes_live_entry :
   assert property (@(posedge clk) disable iff (!rst_n) !takes || pop_live);
   pop_not_young :
   assert property (@(posedge clk) disable iff (!rst_n) !takes || !pop_young);
-  pop_takes_minimum :
-  assert property (@(posedge clk) disable iff (!rst_n) !takes || pop_is_min);
   pop_matches_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) !takes || init || (have_candidate && pop_entry == candidate));
   first_valid_right :
   assert property (@(posedge clk) disable iff (!rst_n) first_valid == (live_count != 0) &&
                    second_valid == (live_count > 1));
+`endif
+
+`ifdef JF_FV_ORDER
+  pop_takes_minimum :
+  assert property (@(posedge clk) disable iff (!rst_n) !takes || pop_is_min);
   first_is_minimum :
   assert property (@(posedge clk) disable iff (!rst_n) !first_valid || (first_live && first_is_min && young_right));
   second_is_next_minimum :
   assert property (@(posedge clk) disable iff (!rst_n) !second_valid || (second_live && second_is_next));
-
 `endif
 
   // ==========================================================================
@@ -377,7 +391,7 @@ module jf_tree_fv #(
     end
   end
 
-`ifndef JF_FV_NO_INTERNALS
+`ifdef JF_FV_NODES
   ff_nodes_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) ff_sorted);
   ff_tags_distinct :

@@ -11,42 +11,31 @@ FORMAL_SV   := $(wildcard formal/*.sv formal/*.svh)
 FORMAL_RTL  := $(shell sed -n 's|^\(rtl/[^ ]*\.v\)$$|\1|p' $(RTL_F_FULL))
 FORMAL_INC  := rtl/include/jf_params.vh rtl/include/jf_defs.vh
 
-# Longest jobs first, so that the short ones fill in behind them
-FORMAL_JOBS := pifo_preload_shape pifo_preload_queues pifo_shape pifo_queues tree_deep_host \
-               tree_deep_sp tree_sp tree_host tree_preload_host tree_preload_sp pifo_cover \
-               pifo_preload_cover tree_deep_cover_host tree_deep_cover_sp tree_cover_host \
-               tree_cover_sp
+# Each .sby file checks its properties in groups, one task per group, so that
+# no job comes near the time limit when the machine carries other load.
+# Longest jobs first, so that the short ones fill in behind them.
+FORMAL_JOBS := pifo_window pifo_preload_window pifo_heap pifo_preload_heap \
+               pifo_generations pifo_preload_generations pifo_nodes pifo_preload_nodes \
+               pifo_queues pifo_preload_queues pifo_accounting pifo_preload_accounting \
+               pifo_preload_cover \
+               pifo_cover tree_deep_sp_order tree_deep_host_order tree_deep_sp_nodes \
+               tree_deep_host_nodes tree_deep_sp_outputs tree_deep_host_outputs tree_sp tree_host \
+               tree_preload_sp tree_preload_host tree_deep_cover_host tree_deep_cover_sp \
+               tree_cover_host tree_cover_sp
 
-formal_sby_tree_host             := jf_tree
-formal_task_tree_host            := host
-formal_sby_tree_sp               := jf_tree
-formal_task_tree_sp              := sp
-formal_sby_tree_preload_host     := jf_tree_preload
-formal_task_tree_preload_host    := host
-formal_sby_tree_preload_sp       := jf_tree_preload
-formal_task_tree_preload_sp      := sp
-formal_sby_tree_cover_host       := jf_tree_cover
-formal_task_tree_cover_host      := host
-formal_sby_tree_cover_sp         := jf_tree_cover
-formal_task_tree_cover_sp        := sp
-formal_sby_tree_deep_host        := jf_tree_deep
-formal_task_tree_deep_host       := host
-formal_sby_tree_deep_sp          := jf_tree_deep
-formal_task_tree_deep_sp         := sp
-formal_sby_tree_deep_cover_host  := jf_tree_deep_cover
-formal_task_tree_deep_cover_host := host
-formal_sby_tree_deep_cover_sp    := jf_tree_deep_cover
-formal_task_tree_deep_cover_sp   := sp
-formal_sby_pifo_shape            := jf_pifo
-formal_task_pifo_shape           := shape
-formal_sby_pifo_queues           := jf_pifo
-formal_task_pifo_queues          := queues
+# Job names of the tasks of one .sby file: prefix, file, tasks
+formal_tasks = $(foreach t,$(3),$(eval formal_sby_$(1)_$(t) := $(2))$(eval formal_task_$(1)_$(t) := $(t)))
+
+$(call formal_tasks,pifo,jf_pifo,accounting nodes heap window queues generations)
+$(call formal_tasks,pifo_preload,jf_pifo_preload,accounting nodes heap window queues generations)
+$(call formal_tasks,tree,jf_tree,host sp)
+$(call formal_tasks,tree_preload,jf_tree_preload,host sp)
+$(call formal_tasks,tree_deep,jf_tree_deep,host_outputs host_order host_nodes sp_outputs sp_order sp_nodes)
+$(call formal_tasks,tree_cover,jf_tree_cover,host sp)
+$(call formal_tasks,tree_deep_cover,jf_tree_deep_cover,host sp)
+
 formal_sby_pifo_cover            := jf_pifo_cover
 formal_task_pifo_cover           :=
-formal_sby_pifo_preload_shape    := jf_pifo_preload
-formal_task_pifo_preload_shape   := shape
-formal_sby_pifo_preload_queues   := jf_pifo_preload
-formal_task_pifo_preload_queues  := queues
 formal_sby_pifo_preload_cover    := jf_pifo_preload_cover
 formal_task_pifo_preload_cover   :=
 
@@ -73,7 +62,7 @@ $(FORMAL_DIR)/%.pass: $(FORMAL_SV) $(wildcard formal/*.sby) $(RTL_SOURCES)
 	   for f in $(abspath $(FORMAL_SV) $(FORMAL_RTL) $(FORMAL_INC) $(FORMAL_DIR)/$*/rtl_files.f); do \
 	     echo $$f; done; } > $(FORMAL_DIR)/$*/job.sby
 	@echo "formal: $* ($(formal_sby_$*).sby $(formal_task_$*), depth \
-	  $$(sed -n -e 's/^depth *//p' -e 's/^$(formal_task_$*): *depth *//p' formal/$(formal_sby_$*).sby))"
+	  $$($(SBY) --dumpcfg formal/$(formal_sby_$*).sby $(formal_task_$*) | sed -n 's/^depth *//p'))"
 	@timeout -k 10 900 $(SBY) -f -d $(FORMAL_DIR)/$*/run $(FORMAL_DIR)/$*/job.sby $(formal_task_$*) \
 	  > $(FORMAL_DIR)/$*/sby.log 2>&1; \
 	if grep -q 'DONE (PASS' $(FORMAL_DIR)/$*/sby.log; then touch $@; echo "PASS formal $*"; \
