@@ -1108,41 +1108,97 @@ pushes, which take steps 2 to 16, so their operations are free from step 17.
 11.3 Jobs
 ---------
 
-The jobs are listed below in the order in which ``make formal`` starts them,
-with their depth (steps from reset, the first being step 0) and their wall
-time. Every job passed.
+Each harness places its assertions in groups, and a job checks one group,
+selected by a macro that its task defines. A harness read without a group
+macro checks every group, except the two queue groups of the block harness,
+as the cover jobs do. The groups of one harness and start state share one
+depth, except the two queue groups of the block, which are one step
+shallower. The groups are listed below.
 
-=========================== ============ ========= ===== ============= ========
-Job                         Harness      Start     Depth Engine        Time (s)
-=========================== ============ ========= ===== ============= ========
-pifo_preload_shape, _queues block        6 beats   28,27 abc bmc3      486, 174
-pifo_shape, pifo_queues     block        reset     24,23 abc bmc3      255, 331
-tree_deep_host, _sp         tree, deep   15 pushes 22    abc bmc3      406, 435
-tree_sp, tree_host          tree, small  reset     7     abc bmc3      362, 358
-tree_preload_host, _sp      tree, small  10 pushes 16    abc bmc3      316, 533
-pifo_cover                  block        reset     24    smtbmc yices  204
-pifo_preload_cover          block        6 beats   28    smtbmc yices  320
-tree_deep_cover_host, _sp   tree, deep   15 pushes 23    smtbmc yices  207, 163
-tree_cover_host, _sp        tree, small  10 pushes 16    smtbmc yices  32, 38
-=========================== ============ ========= ===== ============= ========
+======= ===================== ================================================
+Harness Macro                 Properties
+======= ===================== ================================================
+block   ``JF_FV_ACCOUNTING``  entries_accounted, walker_list_held,
+                              tree_counters_match, tree_count_matches_root
+block   ``JF_FV_NODES``       tree_nodes_sorted, tree_tags_distinct,
+                              tree_head_mirror
+block   ``JF_FV_HEAP``        tree_heap_order
+block   ``JF_FV_WINDOW``      keys_within_half_window
+block   ``JF_FV_QUEUES``      one_live_entry_per_backlogged_queue
+block   ``JF_FV_GENERATIONS`` one_entry_per_queue_generation
+tree    ``JF_FV_OUTPUTS``     count_matches, pop_takes_live_entry,
+                              pop_not_young, pop_matches_candidate,
+                              first_valid_right
+tree    ``JF_FV_ORDER``       pop_takes_minimum, first_is_minimum,
+                              second_is_next_minimum
+tree    ``JF_FV_NODES``       the twelve internal properties of section 11.4
+======= ===================== ================================================
 
-Every tree job runs twice, in host order (``_host``) and in SP order
-(``_sp``). The times were taken on an 8-core machine that other work kept
-at a load average of 8 to 15 throughout. The deep jobs, the block jobs and
-``tree_sp`` ran two at a time. The other tree jobs ran in a ``make formal``
-run with ``JOBS=8``, which was stopped after ``tree_sp``, ``pifo_shape`` and
-``pifo_queues`` had reached the 600-second limit with each solver getting
-about a third of a core. The whole target has therefore not been timed. Its
-jobs add up to 77 minutes at the rates above, 20 of them in the four deep
-jobs, which is 9.6 minutes on eight cores if the jobs pack perfectly.
+A bounded check spends most of its time in its last step, and there a
+check of every property at once costs far more than the checks of its
+groups one by one. The groups keep the slow properties apart
+(keys_within_half_window, tree_heap_order and
+one_entry_per_queue_generation in the block). The small tree jobs, which
+check all their properties in one job, are fast enough whole.
+
+The block jobs are listed below with their depth (steps from reset, the
+first being step 0) and their wall time. A block job is named
+``pifo_<group>`` when it starts from reset and ``pifo_preload_<group>`` when
+it starts after 6 fixed beats. Every job passed.
+
+=========== ============ ========== ============ ==========
+Group       Depth, reset Time (s)   Depth, beats Time (s)
+=========== ============ ========== ============ ==========
+window      24           242        28           284
+heap        24           124        28           195
+generations 23           61         27           85
+nodes       24           154        28           132
+queues      23           211        27           160
+accounting  24           64         28           77
+cover       24           28         28           36
+=========== ============ ========== ============ ==========
+
+The tree jobs are listed below in the same way. Every tree job runs twice,
+in host order (``_host``) and in SP order (``_sp``), and the deep bounded
+jobs run once for each tree group (for example ``tree_deep_sp_order``).
+
+=================== =========== ========= ===== ============ ======== ========
+Jobs                Harness     Start     Depth Engine       Host (s) SP (s)
+=================== =========== ========= ===== ============ ======== ========
+tree_deep_*_nodes   tree, deep  15 pushes 22    abc bmc3     189      205
+tree_deep_*_order   tree, deep  15 pushes 22    abc bmc3     74       108
+tree_deep_*_outputs tree, deep  15 pushes 22    abc bmc3     46       48
+tree_*              tree, small reset     7     abc bmc3 -c  67       67
+tree_preload_*      tree, small 10 pushes 16    abc bmc3     116      144
+tree_deep_cover_*   tree, deep  15 pushes 23    smtbmc yices 160      101
+tree_cover_*        tree, small 10 pushes 16    smtbmc yices 14       13
+=================== =========== ========= ===== ============ ======== ========
+
+The bounded block jobs use ``abc bmc3``, and the block cover jobs
+``smtbmc bitwuzla``. ``abc bmc3 -c`` is the same bounded check with CaDiCaL
+as its SAT solver. It decides the last step of ``tree_sp`` about ten times
+sooner than the default solver, but it is slower on the deeper jobs.
+Bitwuzla reaches the block covers at the same steps as Yices did, several
+times sooner. It is slow to return the values of a trace, so the block
+cover jobs write their traces by simulation (``vcd_sim``). An engine that
+ends without a result fails its job.
+
+The times were taken in one ``make formal`` run with ``JOBS=2`` at commit
+d636c25, on an 8-core machine that carried a place-and-route run on 6
+threads and other work throughout. The load average was about 9 while the
+block window jobs ran and 5 to 7 later. The whole target took 27 min 0 s,
+and the longest job was pifo_preload_window (284 s). Before the grouping
+(commit c78aa9b, 16 jobs), the same target took 35 min 24 s in the same way
+at a load average of 9 to 15, and its longest job, pifo_preload_shape, took
+540 s.
 
 11.4 Properties
 ---------------
 
-The tree properties below hold in every step of every tree job. Each also
-runs as a concurrent assertion in Verilator: in ``jf_tree_inv_chk``, bound to
-``jf_tree`` in the tree unit tests and in the top-level builds, or in
-``jf_tree_chk``, bound in the top-level builds. The relations to the ideal
+The tree properties below hold in every step of every tree job that checks
+their group. Each also runs as a concurrent assertion in Verilator: in
+``jf_tree_inv_chk``, bound to ``jf_tree`` in the tree unit tests and in the
+top-level builds, or in ``jf_tree_chk``, bound in the top-level builds. The relations to the ideal
 PIFO are checked in simulation by the reference models of the tree and
 top-level testbenches.
 
@@ -1220,9 +1276,10 @@ except the chain in host order. The forwarding events are followed by two
 more checked steps, the bypasses of the older write by none. In host order
 the chain is first reached at step 22, one step past the bound, so there it
 is checked in simulation only. Five free operations fit within the deep bound (steps 17 to 21) and
-the deep jobs start from one fixed state. Step 21 alone took about three
-minutes of solver time, so a bound of 23 would not fit the 600 seconds
-allowed per job. The proofs are bounded, so a fault that needs
+the deep jobs start from one fixed state. Before the properties were
+grouped, step 21 alone took about three minutes of solver time, so a bound
+of 23 would not have fit the 600 seconds allowed per job. A deeper bound
+has not been tried with the groups. The proofs are bounded, so a fault that needs
 more operations than the bound, or another start state, is not excluded.
 The full geometry (4 ways, 7 levels, RAM levels 3 to 6) is not proved, so
 the three- and four-deep forwarding chains across RAM levels are left to

@@ -98,7 +98,7 @@ with the make target that measured it.
 | EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (93.0 % and 94.3 % with only the macro models left out, on an earlier commit) | `make coverage` |
 | one-line mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
-| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 16 of 16 passed in one run, 10 min 43 s | `make formal` |
+| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 28 of 28 passed in one run, 27 min 0 s with `JOBS=2` beside a place-and-route run, longest job 284 s | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` |
 | synthesized netlist of the reduced-size build (86,101 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 9 minutes for the whole target from an empty build directory | `make gls` |
@@ -178,11 +178,15 @@ listed below (slack in ps).
   flip-flop levels falls within it in SP order only (host order first reaches
   it at step 22). The three- and four-deep chains of the full tree are not
   proved, and the block is proved with one RAM level only.
-- `make formal` has little margin against its 600-second job limit when the
-  machine carries other load. At commit 5883d5f on an otherwise idle machine
-  with `JOBS=8`, all 16 jobs passed in 10 min 43 s, the longest
-  (pifo_preload_shape) in 442 s. In a `.ci/run` beside a synthesis,
-  pifo_preload_shape and tree_sp reached the limit.
+- `make formal` keeps about a factor of two against its 600-second job
+  limit, not more. Its properties are checked in groups, one job each (28
+  jobs). At commit d636c25 with `JOBS=2`, on a machine that also carried a
+  6-thread place-and-route run and other work (load average 5 to 9), all
+  28 passed in 27 min 0 s, the longest (pifo_preload_window) in 284 s. At
+  commit c78aa9b, before the grouping, the same run took 35 min 24 s at a
+  load average of 9 to 15, and pifo_preload_shape took 540 s.
+  keys_within_half_window is one property in a job of its own, so that job
+  cannot be split further.
 - Mutant row M15 of the rank engine left the run because its line is gone,
   and its replacement row has not been drawn yet (`make mutants` runs 30
   live rows).
