@@ -54,6 +54,8 @@ formal:
 	echo "formal: $$passed of $(words $(FORMAL_JOBS)) jobs passed"; \
 	[ $$passed -eq $(words $(FORMAL_JOBS)) ]
 
+# abc bmc3 reports PASS after a resource limit too, so its frame count must
+# reach the depth of the job
 $(FORMAL_DIR)/%.pass: $(FORMAL_SV) $(wildcard formal/*.sby) $(RTL_SOURCES)
 	@rm -rf $(FORMAL_DIR)/$* $@
 	@mkdir -p $(FORMAL_DIR)/$*
@@ -61,10 +63,16 @@ $(FORMAL_DIR)/%.pass: $(FORMAL_SV) $(wildcard formal/*.sby) $(RTL_SOURCES)
 	@{ sed '/^\[files\]/,$$d' formal/$(formal_sby_$*).sby; echo '[files]'; \
 	   for f in $(abspath $(FORMAL_SV) $(FORMAL_RTL) $(FORMAL_INC) $(FORMAL_DIR)/$*/rtl_files.f); do \
 	     echo $$f; done; } > $(FORMAL_DIR)/$*/job.sby
-	@echo "formal: $* ($(formal_sby_$*).sby $(formal_task_$*), depth \
-	  $$($(SBY) --dumpcfg formal/$(formal_sby_$*).sby $(formal_task_$*) | sed -n 's/^depth *//p'))"
+	@$(SBY) --dumpcfg formal/$(formal_sby_$*).sby $(formal_task_$*) \
+	  | sed -n 's/^depth *//p' > $(FORMAL_DIR)/$*/depth
+	@echo "formal: $* ($(formal_sby_$*).sby $(formal_task_$*), depth $$(cat $(FORMAL_DIR)/$*/depth))"
 	@timeout -k 10 900 $(SBY) -f -d $(FORMAL_DIR)/$*/run $(FORMAL_DIR)/$*/job.sby $(formal_task_$*) \
 	  > $(FORMAL_DIR)/$*/sby.log 2>&1; \
-	if grep -q 'DONE (PASS' $(FORMAL_DIR)/$*/sby.log; then touch $@; echo "PASS formal $*"; \
+	depth=$$(cat $(FORMAL_DIR)/$*/depth); \
+	frames=$$(sed -n 's/.*No output asserted in \([0-9]*\) frames.*/\1/p' $(FORMAL_DIR)/$*/sby.log | sort -n | head -1); \
+	if [ -z "$$depth" ]; then echo "FAIL formal $*, no depth in its sby file"; exit 1; \
+	elif [ -n "$$frames" ] && [ "$$frames" -lt "$$depth" ]; then \
+	  echo "FAIL formal $*, bmc3 stopped at $$frames of $$depth frames"; exit 1; \
+	elif grep -q 'DONE (PASS' $(FORMAL_DIR)/$*/sby.log; then touch $@; echo "PASS formal $*"; \
 	else echo "FAIL formal $*, log in $(FORMAL_DIR)/$*/sby.log"; \
 	  grep -E 'summary|DONE|ERROR' $(FORMAL_DIR)/$*/sby.log | tail -8; exit 1; fi
