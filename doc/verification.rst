@@ -1433,7 +1433,7 @@ The target fails when any step fails. ``GLS_TESTS`` and ``GLS_SEED`` select
 other tests, ``GLS_JOBS`` runs the steps in parallel, and the results and logs
 are written to ``build/gls/results/``.
 
-11.1 Top-level tests on the netlist
+12.1 Top-level tests on the netlist
 -----------------------------------
 
 The tests are run by the harness and reference model of section 2, built
@@ -1442,7 +1442,7 @@ against the netlist with the flags of the RTL builds and run with
 the seed. The generated C++ of the netlist is compiled at ``-O1``, because at
 ``-O2`` gcc had not finished after more than half an hour. The cells are
 simulated with two-state values in Verilator, so unknown values are checked
-by the Icarus step of section 11.2 only.
+by the Icarus step of section 12.2 only.
 
 Synthesis keeps the module hierarchy and the ports of every unit, but it names
 each module after its instance (``jf_tree$jf_pifo_top.u_tree``), so
@@ -1477,7 +1477,7 @@ backlogged queue, the free count read back at the end of
 ``reset_mid_traffic``, pop order and keys). Heap order and the subtree
 counters inside the tree are not checked on the netlist.
 
-11.2 Reset from unknown state
+12.2 Reset from unknown state
 -----------------------------
 
 ``dv/gls/jf_gls_reset_tb.v`` runs the netlist in Icarus Verilog, with four
@@ -1495,7 +1495,7 @@ four ready outputs rise together, a read of STATUS must return OKAY with
 INIT_DONE set, and 64 idle cycles follow. Data outputs are not checked,
 because they may stay unknown while their valid is low.
 
-11.3 Results
+12.3 Results
 ------------
 
 The results below were measured with ``make gls`` on the RTL of commit
