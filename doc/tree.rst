@@ -207,8 +207,8 @@ jf_reclaim +1,432.0   decision bus register, held entry count
 outputs    +1,463.6   response FIFO pointer, ``m_rsp_tdata``
 ========== ========== ==========================================================
 
-Before the flip-flop levels moved into ``jf_tree_ff`` (commit 5157bd5) the
-worst slack was +182.8 ps on the same path. Synthesis maps every module on
+At commit 5157bd5, before the flip-flop levels moved into ``jf_tree_ff``
+(commit 3ef51e7), the worst slack was +182.8 ps on the same path. Synthesis maps every module on
 its own against the whole period, so logic on a path that crosses a module
 boundary is mapped for area. ``SYNTH_FLATTEN`` selects how ``make synth``
 maps the boundaries, and the table below gives the three ways on the RTL of
@@ -227,7 +227,7 @@ units         -107.8     +61.2      -107.8     rank window register, clamp, seri
                                                live count in ``jf_rank``
 ============= ========== ========== ========== ====================================
 
-The clock is therefore met only with the hierarchy kept. Replicating the SP
+The clock is missed only when every unit is mapped as one module. Replicating the SP
 mode register per tree level, and a balanced form of the chain in ``jf_aft``,
 are the next changes and have not been made.
 

@@ -7,7 +7,7 @@ Jarafuel-PIFO verification
 
 The checks run from the top of the repository. The continuous-integration
 script ``.ci/run`` installs the Debian packages they need and runs
-``make lint elab test``. Build products and logs are written below ``build/``.
+``make lint elab coverage formal mutants test``. Build products and logs are written below ``build/``.
 
 The make targets are listed in the table below.
 
@@ -1123,9 +1123,9 @@ killed when its test fails, including by the testbench's cycle watchdog. A
 build error or a wall-clock time-out is not a kill and fails the target, and
 so does a survivor that is not waived.
 
-A replacement row is drawn by the same script with ``--unit``, ``--class``
-and ``--count`` set to the unit and class of the rows it replaces and with a
-seed not used before. The script picks the line and the operator, and the
+A replacement row is drawn by the same script with ``--unit`` and
+``--class`` set to the unit and class of the row it replaces, ``--count`` to
+the number of rows replaced, and a seed not used before. The script picks the line and the operator, and the
 row's note names the row that it replaces.
 
 The run at commit 648f001 gave the outcomes below.
@@ -1163,7 +1163,9 @@ differs from the reference model.
 whole block at small sizes. Each job runs one task of one ``.sby`` file of
 ``formal/`` on a copy of the shipped RTL and passes only when SymbiYosys
 reports PASS, so a failed assertion, an error, an unreached cover and a
-time-out (600 seconds per job) all fail the target. The target prints the
+time-out (600 seconds per job) all fail the target. A job also fails when its
+``.sby`` file gives no depth, or when ``abc bmc3`` reports fewer frames than
+the depth, because bmc3 ends with PASS after a resource limit too. The target prints the
 depth of every job as it starts and ends with the line
 ``formal: N of N jobs passed``. ``JOBS`` sets how many jobs run at once.
 
@@ -1256,8 +1258,8 @@ tree    ``JF_FV_NODES``       the twelve internal properties of section 11.4
 A bounded check spends most of its time in its last step, and there a
 check of every property at once costs far more than the checks of its
 groups one by one. The groups keep the slow properties apart
-(keys_within_half_window, tree_heap_order and
-one_entry_per_queue_generation in the block). The small tree jobs, which
+(keys_within_half_window, tree_heap_order and the queue properties in the
+block). The small tree jobs, which
 check all their properties in one job, are fast enough whole.
 
 The block jobs are listed below with their depth (steps from reset, the
@@ -1536,8 +1538,8 @@ been simulated.
 
 ``make pnr PNR_TOP=<unit>`` runs the OpenROAD flow from synthesis to the
 final report on one unit, because the whole block is far above the 40,000
-cells that route in reasonable time and memory on this machine (424,466
-cells at full size in ``make synth``). ``PNR_SIZE=small``, the default, reads
+cells that route in reasonable time and memory on this machine (429,145
+cells at full size in ``make synth`` at commit 5883d5f). ``PNR_SIZE=small``, the default, reads
 ``rtl/jf_pifo_small.f`` and ``PNR_SIZE=full`` reads ``rtl/jf_pifo.f``. Both
 define ``JF_ASAP7_MACROS``, so an array above 4,096 bits is tiled onto
 fakeregfile macros, which the flow's macro placer places. Every unit is laid
@@ -1670,7 +1672,7 @@ fractions of the period, so the minimum input and output delays fall from
 13.3 Full size
 --------------
 
-The full-size netlist of ``make synth`` at commit 5157bd5 gives the unit
+The full-size netlist of ``make synth`` at commit 5883d5f gives the unit
 sizes below, with fan-out buffers and macros counted as cells. Every macro
 is a ``fakeregfile_128x64`` (8.36 by 33.6 um) except ten
 ``fakeregfile_32x46`` in the tree. A unit of about 40,000 cells or fewer can
@@ -1680,12 +1682,12 @@ be laid out at full size on this machine.
 Unit        Cells    Macros  Full-size layout
 =========== ======== ======= ==============================================
 jf_deq      4,256    0       fits, not run
-jf_reclaim  20,777   384     fits, not run
-jf_rank     29,515   128     fits, floorplan and macro placement only
-jf_regs     31,255   256     fits, not run
-jf_aft      41,742   384     at the limit, not run
-jf_qm       98,291   1,408   too large
-jf_tree     197,701  186     too large
+jf_reclaim  20,738   384     fits, not run
+jf_rank     29,588   128     fits, floorplan and macro placement only
+jf_regs     31,319   256     fits, not run
+jf_aft      41,834   384     at the limit, not run
+jf_qm       98,283   1,408   too large
+jf_tree     202,226  186     too large
 =========== ======== ======= ==============================================
 
 A trial of ``jf_rank`` with ``PNR_SIZE=full`` at commit edcc3a5 was taken

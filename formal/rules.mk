@@ -13,15 +13,16 @@ FORMAL_INC  := rtl/include/jf_params.vh rtl/include/jf_defs.vh
 
 # Each .sby file checks its properties in groups, one task per group, so that
 # no job comes near the time limit when the machine carries other load.
-# Longest jobs first, so that the short ones fill in behind them.
-FORMAL_JOBS := pifo_window pifo_preload_window pifo_heap pifo_preload_heap \
-               pifo_generations pifo_preload_generations pifo_nodes pifo_preload_nodes \
-               pifo_queues pifo_preload_queues pifo_accounting pifo_preload_accounting \
-               pifo_preload_cover \
-               pifo_cover tree_deep_sp_order tree_deep_host_order tree_deep_sp_nodes \
-               tree_deep_host_nodes tree_deep_sp_outputs tree_deep_host_outputs tree_sp tree_host \
-               tree_preload_sp tree_preload_host tree_deep_cover_host tree_deep_cover_sp \
-               tree_cover_host tree_cover_sp
+# Longest jobs first (times of one make formal run), so that the short ones
+# fill in behind them
+FORMAL_JOBS := pifo_preload_window pifo_window pifo_queues tree_deep_sp_nodes \
+               pifo_preload_heap tree_deep_host_nodes pifo_preload_queues \
+               tree_deep_cover_host pifo_nodes tree_preload_sp pifo_preload_nodes pifo_heap \
+               tree_preload_host tree_deep_sp_order tree_deep_cover_sp \
+               pifo_preload_accounting pifo_preload_generations pifo_accounting \
+               tree_deep_host_order pifo_generations tree_sp tree_host tree_deep_sp_outputs \
+               tree_deep_host_outputs pifo_preload_cover pifo_cover tree_cover_sp \
+               tree_cover_host
 
 # Job names of the tasks of one .sby file: prefix, file, tasks
 formal_tasks = $(foreach t,$(3),$(eval formal_sby_$(1)_$(t) := $(2))$(eval formal_task_$(1)_$(t) := $(t)))

@@ -91,7 +91,7 @@ with the make target that measured it.
 | share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600) | `make test` |
 | tree head-forwarding chains of depth 1, 2, 3 and 4 in the tree testbench | each reached | 46,040, 34,751, 70,985 and 83,136 | `make test` |
 | lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles, never more than 2 apart | `make test` |
-| push visible to pops 2 cycles after its insert, every policy | every probe taken then | 200 of 200 probes in each build, 9 cycles from acceptance to pop | `make test` |
+| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` |
 | enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` |
 | largest enqueue-to-dequeue latency over all top-level tests | printed | 34,374 cycles (held dequeue stream) | `make test` |
 | every pop takes the minimum visible key | every pop | every pop checked, no error | `make test` |
@@ -122,10 +122,10 @@ in ps), both checked again with the current check.
 | jf_qm | reduced | 7240818 | 32,692 | +568.0 | +40.4 | +1,030.2 | +22.3 | 0 | pass |
 | jf_regs | reduced | ef01632 | 9,866 | +1,561.6 | +29.2 | +1,759.2 | +23.6 | 0 | pass |
 
-No unit has been laid out at full size. From `make synth`, jf_deq (4,256
-cells), jf_reclaim (20,777 cells, 384 macros), jf_rank (29,515, 128) and
-jf_regs (31,255, 256) are small enough, jf_aft (41,742, 384) is at the limit,
-and jf_qm (98,291 cells, 1,408 macros) and jf_tree (197,701 cells, 186
+No unit has been laid out at full size. From `make synth` at commit 5883d5f,
+jf_deq (4,256 cells), jf_reclaim (20,738 cells, 384 macros), jf_rank (29,588,
+128) and jf_regs (31,319, 256) are small enough, jf_aft (41,834, 384) is at
+the limit, and jf_qm (98,283 cells, 1,408 macros) and jf_tree (202,226 cells, 186
 macros) are too large. The verification document (section 13) gives the details.
 
 ## Known issues
@@ -140,8 +140,8 @@ macros) are too large. The verification document (section 13) gives the details.
   the gap moves between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads
   1.43 and 1.6, and the fidelity workload gives the largest. One packet is
   0.1 point.
-- The clock is met before placement with +52.3 ps (`make synth` on the
-  current RTL), well short of the margin of about 280 ps, a tenth of the
+- The clock is met before placement with +52.3 ps (`make synth` at commit
+  5883d5f, whose logic is the current one), well short of the margin of about 280 ps, a tenth of the
   period, that wires are expected to take. The worst path runs from the
   payload read of the pop candidate through the SRPT backlog of the refill to
   a level-2 register of the tree. The figure depends on how synthesis maps
@@ -159,7 +159,7 @@ macros) are too large. The verification document (section 13) gives the details.
   since. A copy of the SP mode register for each tree level, and a
   restructured chain in jf_aft, are the next changes and have not been made.
 
-The worst path ending in each unit, from `make synth` on the current RTL, is
+The worst path ending in each unit, from `make synth` at commit 5883d5f, is
 listed below (slack in ps).
 
 | Unit | Slack | Worst path ending in the unit |
@@ -197,15 +197,10 @@ listed below (slack in ps).
   flip-flop levels falls within it in SP order only (host order first reaches
   it at step 22). The three- and four-deep chains of the full tree are not
   proved, and the block is proved with one RAM level only.
-- `make formal` keeps about a factor of two against its 600-second job
-  limit, not more. Its properties are checked in groups, one job each (28
-  jobs). At commit d636c25 with `JOBS=2`, on a machine that also carried a
-  6-thread place-and-route run and other work (load average 5 to 9), all
-  28 passed in 27 min 0 s, the longest (pifo_preload_window) in 284 s. At
-  commit c78aa9b, before the grouping, the same run took 35 min 24 s at a
-  load average of 9 to 15, and pifo_preload_shape took 540 s.
-  keys_within_half_window is one property in a job of its own, so that job
-  cannot be split further.
+- `make formal` keeps only about a factor of two against its 600-second job
+  limit. The longest job (pifo_preload_window, 284 s in a `make formal
+  JOBS=2` run at commit d636c25 on a loaded machine) checks the single
+  property keys_within_half_window and cannot be split further.
 - Mutant M05 (the turn bit between register operations and rechecks) is
   waived: the two sources alternate without it, and their order is free at
   the ports.
