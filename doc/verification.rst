@@ -1156,6 +1156,11 @@ swapped its mux arms, so its operator differs from the subtraction of M15.
 ``rank_small`` kills it at cycle 4,181 of seed 2, where the class round base
 differs from the reference model.
 
+Row M34 was drawn in place of M33 while the line of M33 could not be found.
+The line was later found again under its new text, so both rows stay in the
+run, and the table holds 31 live rows, 15 in control and 16 in datapath
+logic.
+
 11 Formal proofs
 ================
 
