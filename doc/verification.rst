@@ -1595,31 +1595,39 @@ which took 215 s and 9.8 GB on this small unit.
 13.1 Results
 ------------
 
-The units below were laid out with ``make pnr PNR_CORES=4`` on a shared
-8-core machine, so the run times are long. Slack is in picoseconds.
+The units below were laid out with ``make pnr`` on a shared 8-core machine,
+with ``PNR_CORES=4`` for the first two and ``PNR_CORES=6`` for the others,
+so the run times are long. Slack is in picoseconds.
 
 ======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 Unit    Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Run time   Result
 ======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 jf_qm   small 7240818 32,692 4,566.8  +568.0   +40.4   +1,030.2 +22.3   0   2 h 15 min pass
 jf_regs small ef01632 9,866  1,377.7  +1,561.6 +29.2   +1,759.2 +23.6   0   28 min     pass
+jf_deq  small c78aa9b 3,567  470.6    +892.2   +13.5   +1,473.0 +51.4   0   21 min     pass
+jf_aft  small c78aa9b 19,361 2,252.2  +6.3     +31.6   +546.1   +30.5   0   65 min     pass
+jf_tree small bb3fbb3 7,317  939.6    +552.4   +35.3   +1,308.5 +35.1   0   27 min     pass
 ======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 
-Both layouts were finished under earlier versions of the check, and their
-figures come from the current check, run again with ``make pnr_check`` on
-copies of the finished layouts. Both still pass with the same figures. The
-worst setup path of ``jf_qm`` ends at the ``qm_qop_rdata`` output, whose
-budget is the 30 percent output delay. Both
-units have changed since those commits (renamed signals, and the AXI4-Lite
-port of ``jf_regs`` moved into ``jf_regs_axil``), so their layouts are to be
-repeated on the release RTL.
+The RTL of ``jf_deq``, ``jf_aft`` and ``jf_tree`` has not changed since the
+commits of their layouts. The ``jf_qm`` and ``jf_regs`` layouts, and those of
+``jf_deq`` and ``jf_aft``, were finished under earlier versions of the check,
+and their figures come from the current check, run again with
+``make pnr_check`` on the finished layouts. All four still pass with the same
+figures. ``jf_qm`` and ``jf_regs`` have changed since their commits (renamed
+signals, shared declarations, and the AXI4-Lite port of ``jf_regs`` moved
+into ``jf_regs_axil``), so their layouts are to be repeated on the release
+RTL.
 
-``jf_tree``, ``jf_deq`` and ``jf_reclaim`` passed on an earlier RTL, with a
-check that read the slack of the first path group only, which can be the
-reset recovery group. Their figures were not kept, so they count as not
-signed off until they are laid out again. ``jf_rank`` has not been laid out
-to the end (one run was stopped during detailed routing), and ``jf_aft`` has
-not been laid out.
+The worst setup path of ``jf_aft`` ends at the ``aft_enter_wkey`` output,
+with 6.3 ps left of the budget that the 30 percent output delay leaves,
+because the key is clamped in the cycle it leaves the unit. The worst setup
+path of ``jf_qm`` ends at the
+``qm_qop_rdata`` output in the same way.
+
+``jf_rank`` and ``jf_reclaim`` have not been laid out to the end on the
+current RTL at the reduced size (one ``jf_rank`` run was stopped during
+detailed routing), and no unit has been laid out at full size.
 
 13.2 Runs on faulty layouts
 ---------------------------
