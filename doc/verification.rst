@@ -555,8 +555,8 @@ the window base under WFQ with the background tags kept apart, budget 0
 against 4,000 ticks under EDF, and 0 against 24 or more units under SRPT).
 The pop two cycles after the probe's insert must take it, and the model
 counts each such pop as ``pop_at_visibility`` when no other visible key is
-as small. Before every probe the dequeue stream is held until the background
-holds 24 descriptors (small build) or 64 (full build). Each policy also sends
+as small. Before every probe the dequeue stream is held until the model
+counts 20 queued descriptors (small build) or 60 (full build). Each policy also sends
 10 bursts of three probes, so that a push waits behind a pop and the turn
 rule of section 2.3 decides. Both builds measured 7 cycles from acceptance
 to insert and 9 to the pop under every policy. The test fails when a probe is
