@@ -1512,7 +1512,10 @@ without) and 12,056 um2 of cell area. The whole target took 9 minutes 14
 seconds: 3 minutes 38 seconds for synthesis, 4 minutes 28 seconds for the
 Verilator build on two cores, 42 seconds for the two tests, and 26 seconds
 for the Icarus build and run. The same tests had passed on the RTL of commit
-a486e8b (85,713 cells).
+a486e8b (85,713 cells). At commit 09c9d17 the netlist has 92,094 cells, and
+the target passed again in 11 minutes on the loaded machine, with the counts
+of cycles, resets and pops of the table below and with the model's check of
+the push and pop turns.
 
 ========================== ======== ========================================= ====== ========
 Step                       Seed     Run                                       Result Run time

@@ -103,7 +103,7 @@ with the make target that measured it.
 | bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 28 of 28 passed in one run, 27 min 0 s with `JOBS=2` beside a place-and-route run, longest job 284 s | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` |
-| synthesized netlist of the reduced-size build (86,101 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 9 minutes for the whole target from an empty build directory | `make gls` |
+| synthesized netlist of the reduced-size build (92,094 cells at commit 09c9d17): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 11 minutes for the whole target from an empty build directory | `make gls` |
 | same netlist from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown | `make gls` |
 
 ## Layout
