@@ -211,8 +211,8 @@ At commit 5157bd5, before the flip-flop levels moved into ``jf_tree_ff``
 (commit 3ef51e7), the worst slack was +182.8 ps on the same path. Synthesis maps every module on
 its own against the whole period, so logic on a path that crosses a module
 boundary is mapped for area. ``SYNTH_FLATTEN`` selects how ``make synth``
-maps the boundaries, and the table below gives the three ways on the RTL of
-commit c78aa9b (the logic is unchanged since). The layout flow maps the unit
+maps the boundaries, and the table below gives the three ways, the first at
+commit 5883d5f and the others at commit 09c9d17, with the same logic. The layout flow maps the unit
 it lays out as one module, which is the ``units`` row.
 
 ============= ========== ========== ========== ====================================

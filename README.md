@@ -161,8 +161,7 @@ macros) are too large. The verification document (section 13) gives the details.
   as the layout flow maps the unit it lays out, the clock is missed by
   -107.8 ps, on a path from the rank window through the clamp and a serial
   AND-OR chain in jf_aft back to an SP class live count in jf_rank. Both
-  variants were run on the RTL of commit c78aa9b, whose logic is unchanged
-  since. A copy of the SP mode register for each tree level, and a
+  variants were run at commit 09c9d17, whose logic is the current one. A copy of the SP mode register for each tree level, and a
   restructured chain in jf_aft, are the next changes and have not been made.
 
 The worst path ending in each unit, from `make synth` at commit 5883d5f, is
