@@ -1611,10 +1611,12 @@ jf_deq  small c78aa9b 3,567  470.6    +892.2   +13.5   +1,473.0 +51.4   0   21 m
 jf_aft  small c78aa9b 19,361 2,252.2  +6.3     +31.6   +546.1   +30.5   0   65 min     pass
 jf_tree small bb3fbb3 7,317  939.6    +552.4   +35.3   +1,308.5 +35.1   0   27 min     pass
 jf_rank small 846547c 20,104 2,507.8  +415.8   +38.4   +848.6   +30.4   0   51 min     pass
+jf_recl small d3b002f 3,688  516.2    +816.7   +16.3   +982.5   +34.5   0   12 min     pass
 ======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 
-The RTL of ``jf_deq``, ``jf_aft``, ``jf_tree`` and ``jf_rank`` has not
-changed since the commits of their layouts. The ``jf_qm`` and ``jf_regs`` layouts, and those of
+The RTL of ``jf_deq``, ``jf_aft``, ``jf_tree``, ``jf_rank`` and
+``jf_reclaim`` (jf_recl in the table) has not changed since the commits of
+their layouts. The ``jf_qm`` and ``jf_regs`` layouts, and those of
 ``jf_deq`` and ``jf_aft``, were finished under earlier versions of the check,
 and their figures come from the current check, run again with
 ``make pnr_check`` on the finished layouts. All four still pass with the same
@@ -1629,8 +1631,7 @@ because the key is clamped in the cycle it leaves the unit. The worst setup
 path of ``jf_qm`` ends at the
 ``qm_qop_rdata`` output in the same way.
 
-``jf_reclaim`` has not been laid out on the current RTL at the reduced size,
-and no unit has been laid out at full size.
+No unit has been laid out at full size.
 
 13.2 Runs on faulty layouts
 ---------------------------

@@ -115,8 +115,8 @@ slack of 0 or more at the WC and BC corners, at 2,778 ps with the SDC's port
 delays. The check also fails on an unplaced cell, a net without parasitics, an
 unconstrained port or endpoint, and a DRC report that disagrees with the
 router's markers in the layout. The table gives the layouts completed (slack
-in ps), all passing the current check. The RTL of jf_deq, jf_aft, jf_tree and
-jf_rank is unchanged since their commits, and jf_qm and jf_regs are to be laid out
+in ps), all passing the current check. The RTL of jf_deq, jf_aft, jf_tree,
+jf_rank and jf_reclaim is unchanged since their commits, and jf_qm and jf_regs are to be laid out
 again on the current RTL.
 
 | Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
@@ -127,6 +127,7 @@ again on the current RTL.
 | jf_aft | reduced | c78aa9b | 19,361 | +6.3 | +31.6 | +546.1 | +30.5 | 0 | pass |
 | jf_tree | reduced | bb3fbb3 | 7,317 | +552.4 | +35.3 | +1,308.5 | +35.1 | 0 | pass |
 | jf_rank | reduced | 846547c | 20,104 | +415.8 | +38.4 | +848.6 | +30.4 | 0 | pass |
+| jf_reclaim | reduced | d3b002f | 3,688 | +816.7 | +16.3 | +982.5 | +34.5 | 0 | pass |
 
 No unit has been laid out at full size. From `make synth` at commit 5883d5f,
 jf_deq (4,256 cells), jf_reclaim (20,738 cells, 384 macros), jf_rank (29,588,
@@ -181,8 +182,7 @@ listed below (slack in ps).
 - No unit has been placed and routed at full size, so the read multiplexers
   behind 128 to 384 macro banks are timed before placement only. jf_qm and
   jf_tree are too large for a full-size layout on this machine. At the
-  reduced size jf_reclaim has not been laid out on the current RTL, and
-  jf_qm and jf_regs passed on earlier commits only.
+  reduced size jf_qm and jf_regs passed on earlier commits only.
 - Run alone on the final jf_regs layout, the router's own DRC checker
   (`drt::check_drc`) lists 63 spacing and end-of-line violations on M2 and
   M3, where the router's report lists none. The cause has not been found, and
