@@ -1602,21 +1602,20 @@ The units below were laid out with ``make pnr`` on a shared 8-core machine,
 with ``PNR_CORES=4`` for the first two and ``PNR_CORES=6`` for the others,
 so the run times are long. Slack is in picoseconds.
 
-======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
-Unit    Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Run time   Result
-======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
-jf_qm   small 7240818 32,692 4,566.8  +568.0   +40.4   +1,030.2 +22.3   0   2 h 15 min pass
-jf_regs small ef01632 9,866  1,377.7  +1,561.6 +29.2   +1,759.2 +23.6   0   28 min     pass
-jf_deq  small c78aa9b 3,567  470.6    +892.2   +13.5   +1,473.0 +51.4   0   21 min     pass
-jf_aft  small c78aa9b 19,361 2,252.2  +6.3     +31.6   +546.1   +30.5   0   65 min     pass
-jf_tree small bb3fbb3 7,317  939.6    +552.4   +35.3   +1,308.5 +35.1   0   27 min     pass
-jf_rank small 846547c 20,104 2,507.8  +415.8   +38.4   +848.6   +30.4   0   51 min     pass
-jf_recl small d3b002f 3,688  516.2    +816.7   +16.3   +982.5   +34.5   0   12 min     pass
-======= ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
+========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
+Unit       Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Run time   Result
+========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
+jf_qm      small 7240818 32,692 4,566.8  +568.0   +40.4   +1,030.2 +22.3   0   2 h 15 min pass
+jf_regs    small ef01632 9,866  1,377.7  +1,561.6 +29.2   +1,759.2 +23.6   0   28 min     pass
+jf_deq     small c78aa9b 3,567  470.6    +892.2   +13.5   +1,473.0 +51.4   0   21 min     pass
+jf_aft     small c78aa9b 19,361 2,252.2  +6.3     +31.6   +546.1   +30.5   0   65 min     pass
+jf_tree    small bb3fbb3 7,317  939.6    +552.4   +35.3   +1,308.5 +35.1   0   27 min     pass
+jf_rank    small 846547c 20,104 2,507.8  +415.8   +38.4   +848.6   +30.4   0   51 min     pass
+jf_reclaim small d3b002f 3,688  516.2    +816.7   +16.3   +982.5   +34.5   0   12 min     pass
+========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 
 The RTL of ``jf_deq``, ``jf_aft``, ``jf_tree``, ``jf_rank`` and
-``jf_reclaim`` (jf_recl in the table) has not changed since the commits of
-their layouts. The ``jf_qm`` and ``jf_regs`` layouts, and those of
+``jf_reclaim`` has not changed since the commits of their layouts. The ``jf_qm`` and ``jf_regs`` layouts, and those of
 ``jf_deq`` and ``jf_aft``, were finished under earlier versions of the check,
 and their figures come from the current check, run again with
 ``make pnr_check`` on the finished layouts. All four still pass with the same
