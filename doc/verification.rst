@@ -1612,6 +1612,7 @@ jf_aft     small c78aa9b 19,361 2,252.2  +6.3     +31.6   +546.1   +30.5   0   6
 jf_tree    small bb3fbb3 7,317  939.6    +552.4   +35.3   +1,308.5 +35.1   0   27 min     pass
 jf_rank    small 846547c 20,104 2,507.8  +415.8   +38.4   +848.6   +30.4   0   51 min     pass
 jf_reclaim small d3b002f 3,688  516.2    +816.7   +16.3   +982.5   +34.5   0   12 min     pass
+jf_deq     full  d4bda8b 4,070  542.7    +820.6   +11.4   +1,442.8 +51.4   0   12 min     pass
 ========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 
 The RTL of ``jf_deq``, ``jf_aft``, ``jf_tree``, ``jf_rank`` and
@@ -1630,7 +1631,7 @@ because the key is clamped in the cycle it leaves the unit. The worst setup
 path of ``jf_qm`` ends at the
 ``qm_qop_rdata`` output in the same way.
 
-No unit has been laid out at full size.
+``jf_deq``, which has no macros, is the only unit laid out at full size.
 
 13.2 Runs on faulty layouts
 ---------------------------
@@ -1697,7 +1698,7 @@ be laid out at full size on this machine.
 =========== ======== ======= ==============================================
 Unit        Cells    Macros  Full-size layout
 =========== ======== ======= ==============================================
-jf_deq      4,256    0       fits, not run
+jf_deq      4,256    0       pass (section 13.1)
 jf_reclaim  20,738   384     fits, not run
 jf_rank     29,588   128     fits, floorplan and macro placement only
 jf_regs     31,319   256     fits, not run
@@ -1710,6 +1711,6 @@ A trial of ``jf_rank`` with ``PNR_SIZE=full`` at commit edcc3a5 was taken
 to the end of the floorplan only. The flow synthesized 21,074 cells, 128 of
 them macros (35,955 um2), in a 313 by 313 um die at 40 percent
 utilization, and the macro placer put the macros in 24 columns in 5.5
-minutes. No unit has been placed and routed at full size, so the wires
+minutes. No unit with macros has been placed and routed at full size, so the wires
 between the 128 to 384 macro banks of a unit and their read multiplexers
 have been timed before placement only.

@@ -128,9 +128,10 @@ again on the current RTL.
 | jf_tree | reduced | bb3fbb3 | 7,317 | +552.4 | +35.3 | +1,308.5 | +35.1 | 0 | pass |
 | jf_rank | reduced | 846547c | 20,104 | +415.8 | +38.4 | +848.6 | +30.4 | 0 | pass |
 | jf_reclaim | reduced | d3b002f | 3,688 | +816.7 | +16.3 | +982.5 | +34.5 | 0 | pass |
+| jf_deq | full | d4bda8b | 4,070 | +820.6 | +11.4 | +1,442.8 | +51.4 | 0 | pass |
 
-No unit has been laid out at full size. From `make synth` at commit 5883d5f,
-jf_deq (4,256 cells), jf_reclaim (20,738 cells, 384 macros), jf_rank (29,588,
+jf_deq, which has no macros, is the only unit laid out at full size. From
+`make synth` at commit 5883d5f, jf_deq (4,256 cells), jf_reclaim (20,738 cells, 384 macros), jf_rank (29,588,
 128) and jf_regs (31,319, 256) are small enough, jf_aft (41,834, 384) is at
 the limit, and jf_qm (98,283 cells, 1,408 macros) and jf_tree (202,226 cells, 186
 macros) are too large. The verification document (section 13) gives the details.
@@ -179,9 +180,12 @@ listed below (slack in ps).
 | jf_reclaim | +1,432.0 | decision bus register, held entry count |
 | outputs | +1,463.6 | response FIFO pointer, `m_rsp_tdata` |
 
-- No unit has been placed and routed at full size, so the read multiplexers
-  behind 128 to 384 macro banks are timed before placement only. jf_qm and
-  jf_tree are too large for a full-size layout on this machine. At the
+- No unit with macros has been placed and routed at full size, so the read
+  multiplexers behind 128 to 384 macro banks are timed before placement
+  only. The full-size layouts of jf_reclaim, jf_rank and jf_regs (about 21k
+  to 31k cells, an hour or more each here) and of jf_aft (at the limit) have
+  not been run. jf_qm and jf_tree are too large for a full-size layout on
+  this machine. At the
   reduced size jf_qm and jf_regs passed on earlier commits only.
 - Run alone on the final jf_regs layout, the router's own DRC checker
   (`drt::check_drc`) lists 63 spacing and end-of-line violations on M2 and
