@@ -1599,14 +1599,14 @@ which took 215 s and 9.8 GB on this small unit.
 ------------
 
 The units below were laid out with ``make pnr`` on a shared 8-core machine,
-with ``PNR_CORES=4`` for the first two and ``PNR_CORES=6`` for the others,
+with ``PNR_CORES=4`` for ``jf_qm`` and ``PNR_CORES=6`` for the others,
 so the run times are long. Slack is in picoseconds.
 
 ========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 Unit       Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Run time   Result
 ========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 jf_qm      small 7240818 32,692 4,566.8  +568.0   +40.4   +1,030.2 +22.3   0   2 h 15 min pass
-jf_regs    small ef01632 9,866  1,377.7  +1,561.6 +29.2   +1,759.2 +23.6   0   28 min     pass
+jf_regs    small 70f693a 9,962  1,390.6  +1,541.7 +15.3   +1,761.3 +27.3   0   21 min     pass
 jf_deq     small c78aa9b 3,567  470.6    +892.2   +13.5   +1,473.0 +51.4   0   21 min     pass
 jf_aft     small c78aa9b 19,361 2,252.2  +6.3     +31.6   +546.1   +30.5   0   65 min     pass
 jf_tree    small bb3fbb3 7,317  939.6    +552.4   +35.3   +1,308.5 +35.1   0   27 min     pass
@@ -1615,15 +1615,14 @@ jf_reclaim small d3b002f 3,688  516.2    +816.7   +16.3   +982.5   +34.5   0   1
 jf_deq     full  d4bda8b 4,070  542.7    +820.6   +11.4   +1,442.8 +51.4   0   12 min     pass
 ========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 
-The RTL of ``jf_deq``, ``jf_aft``, ``jf_tree``, ``jf_rank`` and
-``jf_reclaim`` has not changed since the commits of their layouts. The ``jf_qm`` and ``jf_regs`` layouts, and those of
-``jf_deq`` and ``jf_aft``, were finished under earlier versions of the check,
-and their figures come from the current check, run again with
-``make pnr_check`` on the finished layouts. All four still pass with the same
-figures. ``jf_qm`` and ``jf_regs`` have changed since their commits (renamed
-signals, shared declarations, and the AXI4-Lite port of ``jf_regs`` moved
-into ``jf_regs_axil``), so their layouts are to be repeated on the release
-RTL.
+The RTL of every unit but ``jf_qm`` is unchanged since the commit of its
+layout. The layouts of ``jf_qm``, ``jf_deq`` (small) and ``jf_aft`` were
+finished under earlier versions of the check, and their figures come from the
+current check, run again with ``make pnr_check`` on the finished layouts, with
+the same figures. ``jf_qm`` has changed since its commit (renamed signals and
+declarations moved into the shared include file, with a netlist that Yosys
+writes byte for byte the same), so its layout is to be repeated on the
+release RTL. An earlier ``jf_regs`` layout at commit ef01632 had also passed.
 
 The worst setup path of ``jf_aft`` ends at the ``aft_enter_wkey`` output,
 with 6.3 ps left of the budget that the 30 percent output delay leaves,

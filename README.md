@@ -115,14 +115,14 @@ slack of 0 or more at the WC and BC corners, at 2,778 ps with the SDC's port
 delays. The check also fails on an unplaced cell, a net without parasitics, an
 unconstrained port or endpoint, and a DRC report that disagrees with the
 router's markers in the layout. The table gives the layouts completed (slack
-in ps), all passing the current check. The RTL of jf_deq, jf_aft, jf_tree,
-jf_rank and jf_reclaim is unchanged since their commits, and jf_qm and jf_regs are to be laid out
-again on the current RTL.
+in ps), all passing the current check. The RTL of every unit but jf_qm is
+unchanged since its commit, and jf_qm is to be laid out again on the current
+RTL.
 
 | Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | jf_qm | reduced | 7240818 | 32,692 | +568.0 | +40.4 | +1,030.2 | +22.3 | 0 | pass |
-| jf_regs | reduced | ef01632 | 9,866 | +1,561.6 | +29.2 | +1,759.2 | +23.6 | 0 | pass |
+| jf_regs | reduced | 70f693a | 9,962 | +1,541.7 | +15.3 | +1,761.3 | +27.3 | 0 | pass |
 | jf_deq | reduced | c78aa9b | 3,567 | +892.2 | +13.5 | +1,473.0 | +51.4 | 0 | pass |
 | jf_aft | reduced | c78aa9b | 19,361 | +6.3 | +31.6 | +546.1 | +30.5 | 0 | pass |
 | jf_tree | reduced | bb3fbb3 | 7,317 | +552.4 | +35.3 | +1,308.5 | +35.1 | 0 | pass |
@@ -186,7 +186,7 @@ listed below (slack in ps).
   to 31k cells, an hour or more each here) and of jf_aft (at the limit) have
   not been run. jf_qm and jf_tree are too large for a full-size layout on
   this machine. At the
-  reduced size jf_qm and jf_regs passed on earlier commits only.
+  reduced size jf_qm passed on an earlier commit only.
 - Run alone on the final jf_regs layout, the router's own DRC checker
   (`drt::check_drc`) lists 63 spacing and end-of-line violations on M2 and
   M3, where the router's report lists none. The cause has not been found, and
