@@ -1619,10 +1619,10 @@ The RTL of every unit but ``jf_qm`` is unchanged since the commit of its
 layout. The layouts of ``jf_qm``, ``jf_deq`` (small) and ``jf_aft`` were
 finished under earlier versions of the check, and their figures come from the
 current check, run again with ``make pnr_check`` on the finished layouts, with
-the same figures. ``jf_qm`` has changed since its commit (renamed signals and
-declarations moved into the shared include file, with a netlist that Yosys
-writes byte for byte the same), so its layout is to be repeated on the
-release RTL. An earlier ``jf_regs`` layout at commit ef01632 had also passed.
+the same figures. ``jf_qm`` has changed since its commit (renamed signals,
+declarations moved into the shared include file, which left the Yosys
+netlist byte for byte the same, and renamed loop indices), so its layout is
+to be repeated on the release RTL. An earlier ``jf_regs`` layout at commit ef01632 had also passed.
 
 The worst setup path of ``jf_aft`` ends at the ``aft_enter_wkey`` output,
 with 6.3 ps left of the budget that the 30 percent output delay leaves,
