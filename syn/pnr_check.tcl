@@ -15,6 +15,14 @@ proc row {name value} {
   puts $::report [format "%-25s %s" $name $value]
 }
 
+# A count that must be zero
+proc row_zero {name count reason} {
+  row $name $count
+  if {$count != 0} {
+    fail "$count $reason"
+  }
+}
+
 # ----------------------------------------------------------------------------
 # Layout, constraints and parasitics
 # ----------------------------------------------------------------------------
@@ -104,10 +112,7 @@ proc load_parasitics {} {
       incr unannotated
     }
   }
-  row "unannotated nets" $unannotated
-  if {$unannotated != 0} {
-    fail "$unannotated nets without parasitics"
-  }
+  row_zero "unannotated nets" $unannotated "nets without parasitics"
 }
 
 # ----------------------------------------------------------------------------
@@ -126,10 +131,7 @@ proc check_wires {} {
       incr unrouted
     }
   }
-  row "unrouted signal nets" $unrouted
-  if {$unrouted != 0} {
-    fail "$unrouted unrouted nets"
-  }
+  row_zero "unrouted signal nets" $unrouted "unrouted nets"
 }
 
 proc check_instances {} {
@@ -139,10 +141,7 @@ proc check_instances {} {
       incr unplaced
     }
   }
-  row "unplaced instances" $unplaced
-  if {$unplaced != 0} {
-    fail "$unplaced unplaced instances"
-  }
+  row_zero "unplaced instances" $unplaced "unplaced instances"
   if {[catch {check_placement} message]} {
     fail "placement check failed"
   }

@@ -425,6 +425,10 @@ public:
   std::map<std::string, uint64_t> cover;
   void fail(const char *format, ...);
   void note(const std::string &name, uint64_t amount = 1) { cover[name] += amount; }
+  uint64_t cover_count(const std::string &name) const {
+    auto it = cover.find(name);
+    return it == cover.end() ? 0 : it->second;
+  }
 
   // Introspection for tests and figures
   const Sizes &sizes() const { return sizes_; }

@@ -79,6 +79,17 @@ static void preload_backlog(Harness &h, uint32_t queues, uint32_t per_queue) {
   }
 }
 
+// Fills queue 3 alone behind a held dequeue stream
+static void preload_lone(Harness &h, uint32_t depth) {
+  h.knobs.deq_ready = 0.0;
+  for (uint32_t j = 0; j < depth; j++) {
+    h.send(3, 64, j);
+    while (h.enq_waiting() > 16) h.tick();
+  }
+  h.run_until([&] { return h.enq_waiting() == 0; }, depth * 4 + 400, "preload");
+  h.run(32);
+}
+
 static void backlogged_rate(Harness &h, uint32_t queues, uint32_t per_queue, uint64_t window,
                             const char *pattern) {
   h.reset();
@@ -139,14 +150,7 @@ JF_TEST(rate_lone) {
   h.reset();
   for (uint32_t policy = 0; policy < 5; policy++) {
     h.set_policy(policy);
-    h.knobs.deq_ready = 0.0;
-    uint32_t depth    = SMALL_BUILD ? 30 : 2000;
-    for (uint32_t j = 0; j < depth; j++) {
-      h.send(3, 64, j);
-      while (h.enq_waiting() > 16) h.tick();
-    }
-    h.run_until([&] { return h.enq_waiting() == 0; }, depth * 4 + 400, "preload");
-    h.run(32);
+    preload_lone(h, SMALL_BUILD ? 30 : 2000);
     double rate = release_and_measure(h, SMALL_BUILD ? 40 : 1500);
     report_rate(h, "lone", policy, 1, rate, 1.0 / 3.0);
     h.settle(400000);
@@ -343,13 +347,7 @@ JF_TEST(rate_lone_every_third) {
   uint64_t window = SMALL_BUILD ? 40 : 1500;
   for (uint32_t policy = 0; policy < 5; policy++) {
     set_policy_checked(h, policy);
-    h.knobs.deq_ready = 0.0;
-    for (uint32_t j = 0; j < depth; j++) {
-      h.send(3, 64, j);
-      while (h.enq_waiting() > 16) h.tick();
-    }
-    h.run_until([&] { return h.enq_waiting() == 0; }, depth * 4 + 400, "preload");
-    h.run(32);
+    preload_lone(h, depth);
     PopWindow w = release_and_count(h, window);
     report_spacing(h, "lone", policy, 1, w, 1.0 / 3.0, 3);
     h.settle(400000);
@@ -441,8 +439,7 @@ static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
   h.model().record_pops = true;
   h.model().pop_log.clear();
   h.model().sent_log.clear();
-  uint64_t cover_before = h.model().cover.count("pop_at_visibility")
-                              ? h.model().cover.at("pop_at_visibility") : 0;
+  uint64_t cover_before = h.model().cover_count("pop_at_visibility");
 
   // Background backlog, fed to the queue with the fewest descriptors so
   // that none runs dry (SRPT pops the shortest). WFQ tags of the four
@@ -508,8 +505,7 @@ static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
   // Bursts of three probes, so that head arrivals wait behind pops and the
   // turn rule decides. Their own visibility is not counted, because a push
   // may take the cycle in which the probe before it becomes visible.
-  uint64_t turns_before = h.model().cover.count("push_after_pop_turn")
-                              ? h.model().cover.at("push_after_pop_turn") : 0;
+  uint64_t turns_before = h.model().cover_count("push_after_pop_turn");
   for (uint32_t n = 0; n < burst_count; n++) {
     if (!refill()) break;
     bool ready = h.run_until(
@@ -524,8 +520,7 @@ static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
     for (uint32_t i = 0; i < 3; i++) h.send(probes[i], 0, setup.probe_rank);
     run_fed(32);
   }
-  uint64_t turns_after = h.model().cover.count("push_after_pop_turn")
-                             ? h.model().cover.at("push_after_pop_turn") : 0;
+  uint64_t turns_after = h.model().cover_count("push_after_pop_turn");
   h.settle(400000);
 
   // Acceptance, insert and pop of every probe
@@ -550,8 +545,7 @@ static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
     pop_min    = std::min(pop_min, pop.cycle - a->second);
     pop_max    = std::max(pop_max, pop.cycle - a->second);
   }
-  uint64_t cover_after = h.model().cover.count("pop_at_visibility")
-                             ? h.model().cover.at("pop_at_visibility") : 0;
+  uint64_t cover_after = h.model().cover_count("pop_at_visibility");
   h.model().record_pops = false;
 
   char line[300];
@@ -949,7 +943,7 @@ JF_TEST(fidelity_edf) {
   for (int d : delays) delay_list += (delay_list.empty() ? "" : ",") + std::to_string(d);
   uint64_t clamps = 0;
   for (const char *name : {"clamp_low", "clamp_high"})
-    if (h.model().cover.count(name)) clamps += h.model().cover.at(name);
+    clamps += h.model().cover_count(name);
   char line[300];
   snprintf(line, sizeof(line),
            "edf_block_timing workload=fidelity head_visible_cycles=%llu..%llu "

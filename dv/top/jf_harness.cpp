@@ -100,7 +100,7 @@ void Harness::metric(const std::string &line) {
 }
 
 void Harness::require_cover(const std::string &name, uint64_t minimum) {
-  uint64_t count = model().cover.count(name) ? model().cover.at(name) : 0;
+  uint64_t count = model().cover_count(name);
   if (count < minimum)
     fail("cover point %s reached %llu times, the test needs %llu", name.c_str(),
          (unsigned long long)count, (unsigned long long)minimum);
