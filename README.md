@@ -51,13 +51,15 @@ PIFO tree of 21,844 entries. The RTL is Verilog-2005, targets ASAP7 at
 
 ## Documents
 
-| Document | Content |
-| --- | --- |
-| doc/interface.rst | ports, registers, rank arithmetic, ordering rules, reset |
-| doc/microarchitecture.rst | units, tables, internal interfaces, storage |
-| doc/tree.rst | organization and timing of the PIFO tree |
-| doc/design_review.rst | review findings and the tests that cover them |
-| doc/verification.rst | testbenches, test plan, coverage, mutants, figures |
+The documents below are kept in doc/.
+
+| File | Title | Content |
+| --- | --- | --- |
+| doc/interface.rst | Jarafuel-PIFO interface specification | ports, registers, rank arithmetic, ordering rules, reset |
+| doc/microarchitecture.rst | Jarafuel-PIFO microarchitecture | units, tables, internal interfaces, storage |
+| doc/tree.rst | Jarafuel-PIFO tree | organization and timing of the PIFO tree |
+| doc/design_review.rst | Jarafuel-PIFO design review | review findings and the tests that cover them |
+| doc/verification.rst | Jarafuel-PIFO verification | testbenches, test plan, coverage, mutants, formal proofs, figures |
 
 ## Building and testing
 
