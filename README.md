@@ -143,29 +143,30 @@ macros) are too large. The verification document (section 13) gives the details.
 - The EDF deadline-miss rate on the fidelity workload is 9.8 % against 7.5 %
   for the ideal-EDF model, which replays the same arrivals through the same
   MAC model and credit rule, 2.3 points apart against a target of 0.5
-  (`fidelity_edf` in `make test`, run as a known failure). By model variants
-  the gap comes from the 64 ns tick keys (0.7 points), the 9 cycles from
-  acceptance to visibility (0.9) and the order among equal keys (0.9), less
-  0.2 from the other rules, and the clamp is not reached. Over 20 generated workloads (`make fidelity-sweep`)
-  the gap moves between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads
-  1.43 and 1.6, and the fidelity workload gives the largest. One packet is
-  0.1 point.
+  (`fidelity_edf` in `make test` at commit 73503fb, run as a known failure).
+  By model variants the gap comes from the 64 ns tick keys (0.7 points), the 9
+  cycles from acceptance to visibility (0.9) and the order among equal keys
+  (0.9), less 0.2 from the other rules, and the clamp is not reached. Over 20
+  generated workloads (`make fidelity-sweep` on the same RTL) the gap moves
+  between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads 1.43 and 1.6,
+  and the fidelity workload gives the largest. One packet is 0.1 point.
 - The clock is met before placement with +52.3 ps (`make synth` at commit
-  5883d5f, whose logic is the current one), well short of the margin of about 280 ps, a tenth of the
-  period, that wires are expected to take. The worst path runs from the
-  payload read of the pop candidate through the SRPT backlog of the refill to
-  a level-2 register of the tree. The figure depends on how synthesis maps
-  the module boundaries, because abc maps every module alone and maps a path
-  that leaves a module for area. With the tree as one module
-  (`make synth SYNTH_FLATTEN=tree`) the worst slack is +87.1 ps: the tree's
-  own worst path rises to +311.6 ps, and the worst path then starts at the
-  tree's SP mode register, which drives every key comparator through a buffer
-  chain of about 1.2 ns, and ends at an SP round base register of the rank
-  window. With every unit as one module (`make synth SYNTH_FLATTEN=units`),
-  as the layout flow maps the unit it lays out, the clock is missed by
-  -107.8 ps, on a path from the rank window through the clamp and a serial
-  AND-OR chain in jf_aft back to an SP class live count in jf_rank. Both
-  variants were run at commit 09c9d17, whose logic is the current one. A copy of the SP mode register for each tree level, and a
+  5883d5f, whose logic is the current one), well short of the margin of about
+  280 ps, a tenth of the period, that wires are expected to take. The worst
+  path runs from the payload read of the pop candidate through the SRPT
+  backlog of the refill to a level-2 register of the tree. The figure depends
+  on how synthesis maps the module boundaries, because abc maps every module
+  alone and maps a path that leaves a module for area. With the tree as one
+  module (`make synth SYNTH_FLATTEN=tree`) the worst slack is +87.1 ps. The
+  tree's own worst path rises to +311.6 ps, and the worst path then starts at
+  the tree's SP mode register, which drives every key comparator through a
+  buffer chain of about 1.2 ns, and ends at an SP round base register of the
+  rank window. With every unit as one module
+  (`make synth SYNTH_FLATTEN=units`), as the layout flow maps the unit it
+  lays out, the clock is missed by -107.8 ps, on a path from the rank window
+  through the clamp and a serial AND-OR chain in jf_aft back to an SP class
+  live count in jf_rank. Both variants were run at commit 09c9d17, whose logic is the
+  current one. A copy of the SP mode register for each tree level, and a
   restructured chain in jf_aft, are the next changes and have not been made.
 
 The worst path ending in each unit, from `make synth` at commit 5883d5f, is
