@@ -150,7 +150,7 @@ only. The findings are listed below.
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
 == ============================================ ======== ========================================== ===================================
-1  Testing a key against both registers of a    serious  The pick of the pair, which reads           tr1_window_far_key and rank_full
+1  Testing a key against both registers of a    serious  The pick of the pair, which reads          tr1_window_far_key and rank_full
    lazy window pair and taking either result             registers only, selects the sign bit of    (which failed on the first form),
    is wrong for keys about 2^31 away: with               the register that the pair resolves to.    global window only. SP rounds
    base pair (0x800, 0x1000) and high 0x1000,            The SP class windows use the same form.    cannot be driven 2^28 apart at the
