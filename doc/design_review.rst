@@ -11,9 +11,11 @@ cases through it, including operations that meet on one queue, full queues,
 errors and resets in mid-operation, and recomputed its budgets. A second review
 of the plan added six cases, design work found two more faults in the
 contract, and the tree's same-cycle head forwarding, which replaced the plan's
-one-bubble rule, was reviewed in the same way. Each finding below gives the failing case, its severity, the fix or
-the reason for none, and the test or run that covers it. Test names are those
-of doc/verification.rst, and each runs under ``make test``.
+one-bubble rule, was reviewed in the same way. Each finding below gives the
+failing case, its severity, the fix or the reason for none, and the test or
+run that covers it. Test names are those of the verification document
+(Jarafuel-PIFO verification, section 4), and each runs under ``make test``.
+Where another target covers a finding, the table names it.
 
 2 First review
 ==============
@@ -46,9 +48,9 @@ The first review reported the findings in the table below.
 7  Push waves read a RAM level one cycle after  serious  Every op computes level L in cycle         dr07_push_then_pop, tree_full
    pop waves, so two reads meet on one array             t + L - 2, with node and head arrays.
 8  The walker yields to pops and never advances serious  The walker fills a free list of its own.   dr08_walker_progress
-9  Three compare depths follow the next-word    serious  The clamp runs beside the path compare and ``make synth``, see README
+9  Three compare depths follow the next-word    serious  The clamp runs beside the path compare and ``make synth``, README results
    read on the replace path                              its outcome selects the result.
-10 Minima coming up one path pop at one every   serious  Heads computed in the same cycle are       sr5_sp_subtree_rate, open items in 5
+10 Minima coming up one path pop at one every   serious  Heads computed in the same cycle are       sr5_sp_subtree_rate, section 5
    two cycles                                            forwarded between RAM levels, so the tree
                                                          takes one op every cycle.
 11 SRPT keys saturated at 65,535 look behind    minor    Saturation at 2^15 - 1.                    dr11_srpt_saturation
@@ -113,8 +115,9 @@ in the specification and the RTL.
 
 The same-cycle head forwarding between RAM levels changed the architecture, so
 it was reviewed by a reviewer who had no part in it. No case was found in
-which the tree returns a wrong result. Finding 3 is open and stands in the
-known-issues list of the README.
+which the tree returns a wrong result. Finding 3 is open. The README lists
+among its known issues that no unit with macros has been placed and routed at
+full size, so this path too is timed before placement only.
 
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
@@ -135,7 +138,7 @@ known-issues list of the README.
 3  The forwarding path from a level-5 or        serious  None yet. The full tree has not been       open
    level-6 macro to the level-2 node register            placed. If it fails after placement, the
    holds 276 ps of slack before placement                forwarded level-3 head is registered.
-   only
+   only (``make synth`` at commit ded9b91)
 == ============================================ ======== ========================================== ===================================
 
 6 Review of the clamp and pop-decision timing
@@ -164,7 +167,7 @@ only. The findings are listed below.
 3  The same-class flag of the late clamp        minor    The flag is set whenever the policy is not tr3_clamp_low_other_bits,
    override defined by the top key bits lets a           SP, and is class equality under SP only.   tree_full
    LOW key outside SP sort behind 0x8100
-4  No timing budget after the change: by stage  serious  Timed by synthesis after every round of    ``make synth``, README
+4  No timing budget after the change: by stage  serious  Timed by synthesis after every round of    ``make synth``, README results
    estimates the SP refill path still misses             fixes, and the SRPT backlog path that
    by about 100 ps                                       became the worst was restructured too.
 == ============================================ ======== ========================================== ===================================
