@@ -129,7 +129,7 @@ select is early in the cycle.
 Everything that follows the look-ahead data in cycle *t* is kept off the
 carry chains that feed the tree. The work of cycle *t* is listed below, in
 the order in which it ends. The worst paths of the block are given in the
-tree document, section 3.3.
+tree document (Jarafuel-PIFO tree, section 3.3).
 
 ======================================= ==================================================
 Work in cycle *t*                       Feeds
@@ -164,7 +164,8 @@ qm_cost_e2        qm     16   cost in force
 qm_budget_e2      qm     16   budget in force
 qm_valid_e4       qm     1    a beat is in E4
 qm_commit_e4      qm     1    the beat in E4 is accepted
-qm_head_pre_e4    qm     1    head_pre of the beat in E4 (interface section 6)
+qm_head_pre_e4    qm     1    head_pre of the beat in E4 (interface
+                              specification, section 6)
 rank_wkey_e4      rank   32   wide rank of the beat in E4, selected by head_pre
 ================= ====== ==== =====================================================
 
@@ -189,14 +190,15 @@ aft_la_valid        aft    1    look-ahead read enable (cycle *t* - 1)
 aft_la_queue        aft    14
 aft_la_index        aft    15
 qm_la_payload       qm     30   payload[index] in cycle *t*, no forwarding
-qm_la_next          qm     56   next word (pop copy)[index], no forwarding
+qm_la_next          qm     56   next word (pop copy)[index], no forwarding, of
+                                which jf_aft takes the index and rank
 qm_la_enq           qm     42   enqueue replica[queue]: {gen, units, count}
 qm_cmt_valid        qm     1    E4 changed the enqueue replica of qm_cmt_queue
 qm_cmt_queue        qm     14
 qm_cmt_enq          qm     42   new enqueue replica value
 qm_cmt_link_valid   qm     1    E4 wrote a next word (link behind the old tail)
 qm_cmt_link_index   qm     15   old tail
-qm_cmt_link_next    qm     56   next word written
+qm_cmt_link_next    qm     56   next word written (jf_aft takes index and rank)
 qm_disable_e4       qm     1    a disable commits in this cycle (from E4 registers)
 qm_disable_queue_e4 qm     14
 qm_rep_valid        qm     1    dequeue replica read enable (E0)
@@ -242,11 +244,12 @@ qm_rcl_qop_ready   qm     1    qm takes the recheck into a slot
 The walker starts a record only when ``aft_push_rd_count`` has passed the
 value of ``aft_push_wr_count`` two cycles after the flush, so any head arrival
 of the queue has been issued and the head table is current. Because a record
-can wait behind others for more than 256 pushes, the walker does not store
-the 8-bit stamp. It counts, for each push FIFO slot, the records still waiting
-on the write into that slot, and releases them when the slot is read. The recheck
-clears the flushing flag at its commit, applies a held enable, and reports the
-snapshot to the drop counters, so those counters have one update source.
+can wait behind others for more than 128 pushes, half the range of the 8-bit
+stamp, the walker does not store the stamp. It counts, for each push FIFO
+slot, the records still waiting on the write into that slot, and releases them
+when the slot is read. The recheck clears the flushing flag at its commit,
+applies a held enable, and reports the snapshot to the drop counters, so those
+counters have one update source.
 
 5.4 Registers
 -------------
@@ -268,7 +271,8 @@ regs_qop_field     regs   3
 regs_qop_queue     regs   14
 regs_qop_wdata     regs   32
 qm_qop_commit      qm     1    an operation commits (E4), register or recheck
-qm_qop_commit_*    qm          queue, field, write, wdata, status (interface 13.2)
+qm_qop_commit_*    qm          queue, field, write, wdata, status (interface
+                               specification, section 13.2)
 qm_qop_rdata       qm     32   register value read or after the write
 qm_drop_valid      qm     1    drop counter update
 qm_drop_queue      qm     14
@@ -291,13 +295,13 @@ deq_balance        deq    20
 5.5 Tree, tracker, rank engine and handoff
 ------------------------------------------
 
-The tree operation interface is specified in doc/interface.rst section 13.1.
-The other signals are below.
+The tree operation interface is specified in the interface specification,
+section 13.1. The other signals are listed below.
 
 =================== ====== ==== ===================================================
 Signal              From   W    Meaning
 =================== ====== ==== ===================================================
-tree_sp_mode        regs   1    policy is SP (regs_policy decoded at the top)
+regs_sp_mode        regs   1    policy is SP, registered in jf_regs (tree_sp_mode)
 tree_first_valid    tree   1    root entry 0 exists
 tree_first_entry    tree   47   root entry 0 (*A*)
 tree_first_young    tree   1    *A* was inserted in the previous cycle
@@ -345,13 +349,14 @@ of ahead of the clamp. The picked values are used only for the clamped rank,
 which goes to registers.
 
 The tracker sends the tree both keys that an operation may insert, the head
-arrival's and the refill's, each with its clamp outcome, and ``tree_op_refill``
-picks between them (interface section 13.1). The tree compares both along the
-head path, so the pick, which waits for the stale and last decision, selects
-finished compare results. The last descriptor is found without a carry chain:
-the enqueue count minus the dequeue count is one exactly when their sum with
-the dequeue count inverted is zero, and a sum is zero exactly when every bit
-of *a* XOR *b* equals *a* OR *b* one place down.
+arrival's and the refill's, each with its clamp outcome, and
+``tree_op_refill`` picks between them (interface specification, section 13.1).
+The tree compares both along the head path, so the pick, which waits for the
+stale and last decision, selects finished compare results. The last descriptor
+is found without a carry chain: the enqueue count minus the dequeue count is
+one exactly when their sum with the dequeue count inverted is zero, and a sum
+is zero exactly when every bit of *a* XOR *b* equals *a* OR *b* one place
+down.
 
 6 Entry accounting
 ==================
