@@ -6,9 +6,10 @@ Jarafuel-PIFO microarchitecture
 =======
 
 The block is split into seven units under ``jf_pifo_top``, which holds only
-instances and wiring. Each table below is written by its owning unit only.
-Another unit reads it through a read port of the owner, and forwards the
-owner's recent writes from the owner's broadcast bus where it needs them.
+instances and wiring. Every per-queue table of section 2 is written by its
+owning unit only. Another unit reads it through a read port of the owner, and
+forwards the owner's recent writes from the owner's broadcast bus where it
+needs them. The units are listed below.
 
 ========= ============= ========================================================
 Prefix    Module        Owns
@@ -76,7 +77,7 @@ A beat, a per-queue register operation or a deferred enable (a recheck) takes
 one slot of the pipeline. The pipeline never stalls. ``s_enq_tready`` is a
 registered signal that is low when the response FIFO or the push FIFO might
 overflow with the slots already in flight, when a register operation takes
-the slot, or before ``regs_init_done``.
+the slot, or before ``regs_init_done``. The stages are listed below.
 
 ===== ====================================================================
 Stage Work
@@ -93,7 +94,7 @@ E5    head arrival to the push FIFO, and the same-cycle pop fix-up below
 
 The head-arrival decision in E4 (cycle *c*) counts pops decided up to cycle
 *c* - 1, read from the registered decision bus. A pop of the last descriptor
-of the same queue decided in cycle *c* itself is seen in E5: the beat is then
+of the same queue decided in cycle *c* itself is seen in E5. The beat is then
 a head arrival after all and is pushed in E5. The link that E4 wrote into the
 popped entry is harmless because that entry is free and not in the tree.
 
@@ -150,6 +151,8 @@ clamped keys, new dequeue state         tree node data, window update, dequeue s
 5.1 Enqueue side to rank engine
 -------------------------------
 
+The signals between the enqueue pipeline and the rank engine are listed below.
+
 ================= ====== ==== =====================================================
 Signal            From   W    Meaning
 ================= ====== ==== =====================================================
@@ -174,6 +177,8 @@ queue. ``rank_wkey_e4`` may depend combinationally on ``qm_head_pre_e4``.
 
 5.2 Queue manager and tracker
 -----------------------------
+
+The signals between the queue manager and the tracker are listed below.
 
 =================== ====== ==== =====================================================
 Signal              From   W    Meaning
@@ -214,11 +219,13 @@ aft_free_index      aft    15
 =================== ====== ==== =====================================================
 
 The commit bus and the decision bus describe the current cycle and are
-registered by the  receiver before use. A stale pop changes only the dropped
+registered by the receiver before use. A stale pop changes only the dropped
 count.
 
 5.3 Reclaim
 -----------
+
+The signals of the walker are listed below.
 
 ================== ====== ==== =====================================================
 Signal             From   W    Meaning
@@ -253,6 +260,8 @@ counters have one update source.
 
 5.4 Registers
 -------------
+
+The signals between the register block and the other units are listed below.
 
 ================== ====== ==== =====================================================
 Signal             From   W    Meaning
@@ -353,7 +362,7 @@ arrival's and the refill's, each with its clamp outcome, and
 ``tree_op_refill`` picks between them (interface specification, section 13.1).
 The tree compares both along the head path, so the pick, which waits for the
 stale and last decision, selects finished compare results. The last descriptor
-is found without a carry chain: the enqueue count minus the dequeue count is
+is found without a carry chain. The enqueue count minus the dequeue count is
 one exactly when their sum with the dequeue count inverted is zero, and a sum
 is zero exactly when every bit of *a* XOR *b* equals *a* OR *b* one place
 down.
@@ -362,7 +371,7 @@ down.
 ==================
 
 Every store index is counted in exactly one place, which the bound checker of
-the second invariant sums to 32,768.
+the second invariant sums to 32,768. The places are listed below.
 
 =================================== =================================
 Place                               Counted by
