@@ -471,10 +471,9 @@ WINDOW_BASE, FREE_COUNT, TREE_COUNT) and counters return a value that they
 held at some cycle between the read address handshake and the read response.
 QUEUE_COUNT resets to, and is capped at, the number of queues of the build
 (16,384, or 8 in the small build). Pop counters count at the pop decision,
-before the descriptor reaches the output FIFO. A POLICY write is accepted only while
-STATUS.DRAINED is 1. Otherwise it is ignored and sets ERROR.POLICY. Values
-outside the five policies are ignored in the same way. A QUEUE_COUNT above
-16,384 is stored as 16,384.
+before the descriptor reaches the output FIFO. A POLICY write is accepted only
+while STATUS.DRAINED is 1. Otherwise it is ignored and sets ERROR.POLICY.
+Values outside the five policies are ignored in the same way.
 
 10.3 Per-queue registers
 ------------------------
