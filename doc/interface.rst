@@ -110,7 +110,8 @@ cycle.
 3.3 Response
 ------------
 
-Every accepted beat produces exactly one response beat, in beat order.
+Every accepted beat produces exactly one response beat, in beat order. Its
+fields are listed below.
 
 =========== ======= ====================================================
 Field       Bits    Meaning
@@ -150,7 +151,8 @@ entry a descriptor receives is not specified.
 4.1 Beat layout
 ---------------
 
-Each popped descriptor leaves on the dequeue stream as one beat.
+Each popped descriptor leaves on the dequeue stream as one beat. Its fields
+are listed below.
 
 =========== ======= ====================================================
 Field       Bits    Meaning
@@ -215,7 +217,7 @@ the testbench checks exactly that.
 -------------------
 
 A pop takes entry *e* of queue *q*. The outcome depends on the generation of
-*e* and on the occupancy of *q*.
+*e* and on the occupancy of *q*, as listed below.
 
 ====================================== ============== ======================
 Case                                   Tree operation Output
@@ -400,7 +402,7 @@ cycle and, when the list is done, adds the snapshot to the drop counter of the
 queue and to CNT_FLUSHED.
 
 The tree entry of the queue carries the old generation and stays until a pop
-finds it. That pop is stale: it sends nothing, debits nothing and increments
+finds it. That pop is stale. It sends nothing, debits nothing and increments
 CNT_STALE. Stale entries leave the tree in key order, not in the order they
 were made, so the block tracks for every generation of a queue whether an
 entry of that generation is stale in the tree. A queue can have stale entries
@@ -478,8 +480,8 @@ Values outside the five policies are ignored in the same way.
 10.3 Per-queue registers
 ------------------------
 
-The per-queue registers act on the queue in QSEL. Their reset values are
-loaded by the initialization sweep.
+The per-queue registers act on the queue in QSEL and are listed below. Their
+reset values are loaded by the initialization sweep.
 
 ====== ========== ==== ======= =====================================================
 Offset Name       Type Reset   Content
@@ -502,23 +504,23 @@ FLUSHING is set while the walk of the queue is pending.
 ----------------------------
 
 A read of QCTRL, QCOST, QBUDGET, QCAP or QDEPTH, or a write of one of the
-first four, takes one enqueue slot:
-``s_enq_tready`` is low for one cycle and the access travels the enqueue
-pipeline in that slot, reading in the same stage as a beat and writing at the
-commit. Its response follows its commit within 4 cycles, so its latency is
-bounded under full traffic. A deferred enable takes an enqueue slot in the
-same way. QDROPS and QPOPS are read from a copy of the counters and take no
-slot. A counter read includes every event that occurred before its read
-address handshake.
+first four, takes one enqueue slot. ``s_enq_tready`` is low for one cycle and
+the access travels the enqueue pipeline in that slot, reading in the same
+stage as a beat and writing at the commit. Its response follows its commit
+within 4 cycles, so its latency is bounded under full traffic. A deferred
+enable takes an enqueue slot in the same way. QDROPS and QPOPS are read from a
+copy of the counters and take no slot. A counter read includes every event
+that occurred before its read address handshake.
 
 10.5 Drain and policy change
 ----------------------------
 
-While CONTROL.DRAIN is 1, every beat gets DISABLED and pops go on. STATUS.DRAINED
-reads 1 when DRAIN is set and the store, the tree, the walker, the push FIFO
-and the output FIFO are empty. A policy change is made by setting DRAIN,
-waiting for DRAINED, writing POLICY and clearing DRAIN. Because the tree is
-empty at the change, the window of section 7 restarts from the first new key.
+While CONTROL.DRAIN is 1, every beat gets DISABLED and pops go on.
+STATUS.DRAINED reads 1 when DRAIN is set and the store, the tree, the walker,
+the push FIFO and the output FIFO are empty. A policy change is made by
+setting DRAIN, waiting for DRAINED, writing POLICY and clearing DRAIN. Because
+the tree is empty at the change, the window of section 7 restarts from the
+first new key.
 
 11 Reset and initialization
 ===========================
@@ -543,7 +545,7 @@ no register write.
 ==============
 
 The block targets the figures below. Measured values are reported in the
-README with the make target that measured them.
+README with the make target and the commit that measured them.
 
 =========================================== ===================================
 Figure                                      Target
@@ -570,7 +572,7 @@ are not ports of the block.
 
 The operation interface of ``jf_tree`` carries every tree operation. An
 operation is issued in a cycle in which ``tree_op_valid`` and
-``tree_op_ready`` are both high.
+``tree_op_ready`` are both high. Its signals are listed below.
 
 ==================== ===== ========================================================
 Signal               Width Meaning
@@ -596,9 +598,9 @@ is the outcome of that key. The two raw keys and their outcomes feed the
 compares along the tree's paths, and a PUSH always inserts the waiting head
 arrival. Under SRPT the refill key is the backlog before saturation (its low
 15 bits), and the high outcome stands for the saturated key, which sorts
-behind every entry as a high outcome does. Their values are free when the operation does not insert the entry
-they describe. The cycle of a POP or REPLACE is the pop decision cycle of
-sections 3.3, 6 and 8.
+behind every entry as a high outcome does. Their values are free when the
+operation does not insert the entry they describe. The cycle of a POP or
+REPLACE is the pop decision cycle of sections 3.3, 6 and 8.
 
 13.2 Per-queue access commits
 -----------------------------
