@@ -81,9 +81,9 @@ whatever its array holds. Flip-flop state is reset.
 Keys are ordered as in the interface specification, section 5.1, and
 ``tree_sp_mode`` is registered once inside the tree, because the policy only
 changes while the tree is empty. The inserted key is compared before the
-clamp, and its clamp outcome overrides the result late in the cycle: a LOW
-key sorts ahead of and a HIGH key behind every entry of its class. A new
-entry sorts behind entries with an equal key.
+clamp, and its clamp outcome overrides the result late in the cycle. A LOW key
+sorts ahead of and a HIGH key behind every entry of its class. A new entry
+sorts behind entries with an equal key.
 
 A PUSH compares ``tree_op_push_key``. A POP or REPLACE may insert the waiting
 head arrival or the refill, and the tracker knows which only late in the
@@ -208,12 +208,13 @@ outputs    +1,463.6   response FIFO pointer, ``m_rsp_tdata``
 ========== ========== ==========================================================
 
 At commit 5157bd5, before the flip-flop levels moved into ``jf_tree_ff``
-(commit 3ef51e7), the worst slack was +182.8 ps on the same path. Synthesis maps every module on
-its own against the whole period, so logic on a path that crosses a module
-boundary is mapped for area. ``SYNTH_FLATTEN`` selects how ``make synth``
-maps the boundaries, and the table below gives the three ways, the first at
-commit 5883d5f and the others at commit 09c9d17, with the same logic. The layout flow maps the unit
-it lays out as one module, which is the ``units`` row.
+(commit 3ef51e7), ``make synth`` gave a worst slack of +182.8 ps on the same
+path. Synthesis maps every module on its own against the whole period, so
+logic on a path that crosses a module boundary is mapped for area.
+``SYNTH_FLATTEN`` selects how ``make synth`` maps the boundaries, and the
+table below gives the three ways, the first at commit 5883d5f and the others
+at commit 09c9d17, with the same logic. The layout flow maps the unit it lays
+out as one module, which is the ``units`` row.
 
 ============= ========== ========== ========== ====================================
 SYNTH_FLATTEN Worst (ps) jf_tree    jf_rank    Worst path
@@ -227,18 +228,17 @@ units         -107.8     +61.2      -107.8     rank window register, clamp, seri
                                                live count in ``jf_rank``
 ============= ========== ========== ========== ====================================
 
-The clock is missed only when every unit is mapped as one module. Replicating the SP
-mode register per tree level, and a balanced form of the chain in ``jf_aft``,
-are the next changes and have not been made.
+The clock is missed only when every unit is mapped as one module. Replicating
+the SP mode register per tree level, and a balanced form of the chain in
+``jf_aft``, are the next changes and have not been made.
 
 The paths into the flip-flop levels share one tail. The inserted key is
 compared with the forwarded heads (about 350 ps), the head is selected (about
-350 ps) and the clamp outcome and the push or refill pick are applied, and
-the refill decision and the level 2 node update take about 800 ps. What
-precedes the compare sets the margin. The refill key from the next-word read
-arrives at about 600 ps, and its clamp outcome, which takes a further sum,
-is applied after the select. The SRPT refill key arrives last, because its
-low 15 bits come out of the three-operand backlog sum behind the payload
-read.
-The margin of about a tenth of the period that wires will need is therefore
-not yet reached on these paths.
+350 ps) and the clamp outcome and the push or refill pick are applied, and the
+refill decision and the level 2 node update take about 800 ps. What precedes
+the compare sets the margin. The refill key from the next-word read arrives at
+about 600 ps, and its clamp outcome, which takes a further sum, is applied
+after the select. The SRPT refill key arrives last, because its low 15 bits
+come out of the three-operand backlog sum behind the payload read. The margin
+of about a tenth of the period that wires will need is therefore not yet
+reached on these paths.
