@@ -7,36 +7,49 @@ Jarafuel-PIFO verification
 
 The checks run from the top of the repository. The continuous-integration
 script ``.ci/run`` installs the Debian packages they need and runs
-``make lint elab coverage formal mutants test``. Build products and logs are written below ``build/``.
+``make lint elab coverage formal mutants test``. Build products and logs are
+written below ``build/``.
 
 The make targets are listed in the table below.
 
-=========== ===================================================================
-Target      Checks
-=========== ===================================================================
-lint        Verilator ``--lint-only -Wall`` and slang ``-Wextra`` on the full
-            and small builds, and on the full build with its RAMs tiled onto
-            the ASAP7 macros. Every warning is an error unless
-            ``rtl/lint_waivers.vlt`` waives it with a reason.
-elab        Yosys elaboration of the full build (RAMs tiled onto the macros,
-            which are black boxes) and of the small build. Any latch,
-            combinational loop, undriven or multiply driven net fails it.
-test        Every self-checking test below ``dv/``.
-formal      Bounded SymbiYosys proofs of the tree and the whole block at small
-            sizes (section 11).
-synth       Full-size synthesis and timing at the slow corner, after
-            fan-out buffering and with ideal wires. Reports go to
-            ``build/synth/``. Not part of continuous integration.
-pnr         The OpenROAD flow on one unit (``PNR_TOP=<module>``) of the
-            small or full build (``PNR_SIZE=small`` or ``full``). It checks
-            that every net is routed, that the router reports no DRC
-            violation and that setup and hold slack are 0 or more at both
-            corners (section 13). Not part of continuous integration.
-gls         Synthesis of the small build onto ASAP7 cells, two top-level
-            tests of that netlist against the reference model in Verilator,
-            and a reset of the netlist from unknown state in Icarus
-            (section 12). Not part of continuous integration.
-=========== ===================================================================
+============== ===============================================================
+Target         Checks
+============== ===============================================================
+lint           Verilator ``--lint-only -Wall`` and slang ``-Wextra`` on the full
+               and small builds, and on the full build with its RAMs tiled onto
+               the ASAP7 macros. Every warning is an error unless
+               ``rtl/lint_waivers.vlt`` waives it with a reason.
+elab           Yosys elaboration of the full build (RAMs tiled onto the macros,
+               which are black boxes) and of the small build. Any latch,
+               combinational loop, undriven or multiply driven net fails it.
+test           Every self-checking test below ``dv/``.
+coverage       Line and branch coverage of the RTL and the cover points of
+               section 5, from the runs of section 9.1 (section 9).
+formal         Bounded SymbiYosys proofs of the tree and the whole block at small
+               sizes (section 11).
+mutants        Every one-line fault of ``dv/mutants/mutants.tsv`` that is still
+               run, each applied to a scratch copy and run against its test
+               (section 10).
+synth          Full-size synthesis and timing at the slow corner, after
+               fan-out buffering and with ideal wires. Reports go to
+               ``build/synth/``. Not part of continuous integration.
+pnr            The OpenROAD flow on one unit (``PNR_TOP=<module>``) of the
+               small or full build (``PNR_SIZE=small`` or ``full``). It checks
+               that every net is routed, that the router reports no DRC
+               violation and that setup and hold slack are 0 or more at both
+               corners (section 13). Not part of continuous integration.
+pnr_check      The checks of ``pnr`` alone, on the layout that an earlier
+               ``make pnr`` left (section 13). Not part of continuous
+               integration.
+gls            Synthesis of the small build onto ASAP7 cells, two top-level
+               tests of that netlist against the reference model in Verilator,
+               and a reset of the netlist from unknown state in Icarus
+               (section 12). Not part of continuous integration.
+top-long       The small random tests at more seeds and cycles (section 4.5).
+               Not part of continuous integration.
+fidelity-sweep The EDF fidelity test on generated workloads (section 6.3). Not
+               part of continuous integration.
+============== ===============================================================
 
 ``JOBS`` sets how many tests are built and run at once (2 by default, the
 number of cores in continuous integration).
@@ -62,10 +75,10 @@ T_TIMEOUT     seconds before the run is stopped, 600 when unset
 A test passes when its command exits with status 0 and prints a line that
 starts with ``PASS`` and none that starts with ``FAIL``. A failed build, a
 crash and a time-out are failures. Each result is printed as ``PASS <name>``
-or ``FAIL <name>``, the output of a failing test is kept in
-``build/results/<name>.log``, and ``make test`` ends with the line
-``N passed, N failed``. The target fails when a test failed or when no test
-ran.
+or ``FAIL <name>``, the output of every test is kept in
+``build/results/<name>.log``, and ``make test`` ends with the lines
+``N known failures run`` and ``N passed, N failed``. The target fails when a
+test failed or when no test ran.
 
 ``VERILATOR_TEST_FLAGS`` holds the flags for a Verilator test build: a
 binary with timing and assertions, and X values replaced by random ones.
