@@ -338,6 +338,11 @@ round 2^28 away from a class window needs about 2^28 accepted beats. At the
 small build's 50,000 cycles per second that is about 90 minutes of
 simulation, far beyond a test's 300 seconds.
 
+``sp_class_change`` (small build) moves a queue to another SP class after
+about 6,000 rounds in its first one. Its next round then lies far above the
+window of the new class and is clamped to the ceiling, which the test needs
+to reach as ``sp_clamp_high``.
+
 4.2 Design review findings
 --------------------------
 
@@ -581,7 +586,8 @@ fewer times than it sent bursts.
 -----------------------
 
 The tree has a testbench of its own in ``dv/tree``, which ``make test`` runs
-as ``tree_full`` and ``tree_small`` with a time-out of 300 seconds each. It
+as ``tree_full``, ``tree_small`` and ``tree_small4`` (the small build with a
+fourth level, section 11.1) with a time-out of 300 seconds each. It
 drives ``jf_tree`` alone and checks its outputs in every cycle against an
 ideal PIFO with the two-cycle visibility rule (``dv/tree/jf_tree_model.h``),
 so the expected pop order comes from that model. Both tree checkers
@@ -680,6 +686,53 @@ flip-flop level from the node that the push before it is writing. The stream
 fails when fewer than 9 in 10 pops of the measured pairs meet their push in a
 forwarding chain. The share is printed as ``tree_<build>_same_path_share``
 and the op rate of the pairs as ``tree_<build>_op_rate_same_path``.
+
+4.8 Unit testbenches
+--------------------
+
+Besides the tree, the queue manager, the rank engine, the walker, the
+register block and the RAM wrappers have testbenches of their own, each
+with the unit's bound checker and assertions on. Their tests in
+``make test`` are listed below.
+
+================== ====== ============= ==========================================
+Test               Build  Run           Point
+================== ====== ============= ==========================================
+qm_full            full   seeds 1 to 4, ``jf_qm`` with stand-ins for the tracker,
+                          1,000,000     the rank engine and the walker, against
+                          cycles        the queue manager model
+                                        (``dv/qm/jf_qm_model.h``), with random
+                                        beats, pops, register operations,
+                                        disables and resets
+qm_small           small  seeds 1 to    the same
+                          20, 300,000
+                          cycles
+qm_stale_order     small  seeds 101 to  the same, on seeds that once found a
+                          104           stale entry whose generation had come
+                                        round again
+rank_full          full   seed 1, 24    ``jf_rank``, ``jf_rank_window`` and
+                          phases        ``jf_rank_clamp`` against a C++ model of
+                                        the rank functions, the windows and the
+                                        clamp, every policy in turn
+rank_small         small  seed 2        the same
+reclaim_full       full   seed 1        ``jf_reclaim`` against a model of the
+                                        store, the head table and the push FIFO,
+                                        with backpressure, a reset under
+                                        traffic, deep lists and the walk rate
+reclaim_small      small  seed 2        the same
+regs_full          full   seed 1, 3     ``jf_regs`` against the register model
+                          episodes      (``dv/regs/jf_regs_model.h``), with
+                                        reset values, read-back, the drain
+                                        handshake and resets with transactions
+                                        in flight
+regs_small_a       small  seed 2, 4     the same
+                          episodes
+regs_small_b       small  seed 3, 4     the same
+                          episodes
+ram_array          array  40,000 cycles 17 shapes of both RAM wrappers against
+                                        reference arrays, behavioral RAMs
+ram_macro          macro  40,000 cycles the same, tiled onto the macro models
+================== ====== ============= ==========================================
 
 5 Cover points
 ==============
@@ -1009,8 +1062,8 @@ The tests below are run with coverage.
 =========== ====================================================================
 Build       Tests
 =========== ====================================================================
-top, small  every small-build test of sections 4.1 to 4.4 at seed 1, and the
-            random tests at seeds 1 and 2
+top, small  every small-build top-level test of section 4 at seed 1, and
+            the random tests at seeds 1 and 2
 top, full   ``corner_all_queues``, ``corner_push_replace_full`` and
             ``rate_same_path``, which fill the RAM levels of the tree
 units       ``qm_small``, ``regs_small_a``, ``rank_small``, ``tree_small`` and
