@@ -568,19 +568,21 @@ hold a backlog through a window of thousands of cycles.
 them in every cycle, feeding each new beat to the queue with the fewest
 descriptors, because SRPT would otherwise drain the shortest. A probe is a
 beat of length 0 to an empty queue whose key is below every background key
-(rank 20,000 against 30,000 under HOST, class 0 against class 7 under SP,
-the window base under WFQ with the background tags kept apart, budget 0
-against 4,000 ticks under EDF, and 0 against 24 or more units under SRPT).
-The pop two cycles after the probe's insert must take it, and the model
-counts each such pop as ``pop_at_visibility`` when no other visible key is
-as small. Before every probe the dequeue stream is held until the model
-counts 20 queued descriptors (small build) or 60 (full build). Each policy also sends
-10 bursts of three probes, so that a push waits behind a pop and the turn
-rule of section 2.3 decides. Both builds measured 7 cycles from acceptance
-to insert and 9 to the pop under every policy. The test fails when a probe is
-not taken two cycles after its insert, when fewer ``pop_at_visibility`` pops
-than probes are counted, or when a policy reaches ``push_after_pop_turn``
-fewer times than it sent bursts.
+(rank 20,000 against 30,000 under HOST, class 0 against class 7 under SP, the
+window base under WFQ with the background tags kept apart, budget 0 against
+4,000 ticks under EDF, and 0 against 24 or more units under SRPT). The pop two
+cycles after the probe's insert must take it, and the model counts each such
+pop as ``pop_at_visibility`` when no other visible key is as small. Before
+every probe the dequeue stream is held until the model counts 20 queued
+descriptors (small build) or 60 (full build). Each policy also sends 10 bursts
+of three probes, so that a push waits behind a pop and the turn rule of
+section 2.3 decides. The burst probes are not counted as probes, because a
+push may take the cycle in which the probe before it becomes visible, so each
+build counts 200 probes. Both builds measured 7 cycles from acceptance to
+insert and 9 to the pop under every policy. The test fails when a probe is not
+taken two cycles after its insert, when fewer ``pop_at_visibility`` pops than
+probes are counted, or when a policy reaches ``push_after_pop_turn`` fewer
+times than it sent bursts.
 
 4.7 PIFO tree testbench
 -----------------------
@@ -792,7 +794,12 @@ flight, which the tree testbench needs (section 4.7.1).
 ``make test`` prints every figure as a ``METRIC`` line after the top-level
 tests, with the largest enqueue-to-dequeue latency over all of them. The
 figures below were measured with ``make test`` at commit 10e45e2, where 68 of
-the 70 top-level tests passed.
+the 70 top-level tests of that commit passed (``reg_pop_counters`` and
+``fidelity_edf`` failed, section 7), except where a note below names a later
+run. The decision rates, the lone-queue rate and the idle latency were
+measured again at commit d413f51 with the same values (section 4.6). Where
+the requirements give no figure, the target column gives the limit of the
+test.
 
 ========================================== =========== ========= =====================
 Figure                                     Target      Measured  Test
@@ -830,7 +837,11 @@ cycles
 The decision rates hold for each of the five policies, which ``make test``
 prints on separate lines. A rate of 0.995 or more over the measured window
 counts as one pop per cycle in the rate tests, and ``rate_every_cycle`` and
-``rate_every_cycle_all`` require a pop in every cycle of it (section 4.6). (1) Measured at commit faf123b with
+``rate_every_cycle_all`` require a pop in every cycle of it (section 4.6). The
+largest latency comes from ``corner_all_queues``, where 32,768 descriptors
+wait behind a held dequeue stream.
+
+Rows marked (1) were measured at commit faf123b with
 ``make build/results/top_rate_same_path_full_s1.result`` and
 ``make build/results/top_sr5_sp_subtree_rate_full_s1.result``. A pop follows
 the path of the pop before it when the tree monitor (``jf_tree_mon``) reports
@@ -838,12 +849,13 @@ that both refilled from the same node of the first RAM level, level 3. A pop
 whose refill ends in the flip-flop levels follows no path. Both tests fail
 when fewer than 9 in 10 pops of the measured window follow the path, or when
 the rate is below 0.995, and print the share as a ``same_path_share``
-``METRIC`` line. (2) Measured at commit 01e24f3 by the tree testbench
-(``make build/results/tree_full.result``), section 4.7.2.
+``METRIC`` line. Rows marked (2) were measured at commit 01e24f3 by the tree
+testbench (``make build/results/tree_full.result``), section 4.7.2.
+
 The EDF figures were measured by ``fidelity_edf`` at commit 73503fb, run
 alone through its result target of ``make test``, and are explained in
-section 6.1. The largest latency comes from ``corner_all_queues``, where
-32,768 descriptors wait behind a held dequeue stream.
+section 6.1. The model variants of section 6.2 and the workloads of section
+6.3 were run on the same RTL and testbench.
 
 6.1 EDF fidelity
 ----------------
@@ -1022,13 +1034,13 @@ path of each pop. The forwarding chains are counted by the tree testbench
 alone (section 4.7.1), and the top-level tests do not read the counts. The
 chain streams plan the preorder fill from the push rule of the tree
 specification, so a tree that placed entries otherwise would reach fewer
-chains and fail on the counts, not on the pop order. The fidelity figures
-come from one workload of 1,000 packets, on which one packet is 0.1 point,
-and the EDF gap moves by up to 2.3 points with the workload seed (section
-6.3). The model variants of section 6.2 are reproductions in the mean, not
-cycle for cycle, and the block's debit delay is not observed.
-``make top-long`` was run for seeds 4 to 11 only, and passed. Credit returns
-during initialization cannot be seen at the ports, because the balance
+chains and fail on the counts, not on the pop order. The fidelity figures come
+from one workload of 1,000 packets, on which one packet is 0.1 point, and the
+EDF gap moves by up to 2.3 points with the workload seed (section 6.3). The
+model variants of section 6.2 are reproductions in the mean, not cycle for
+cycle, and the block's debit delay is not observed. ``make top-long`` was run
+for seeds 4 to 11 only, on the RTL of commit 38c89f5, and passed. Credit
+returns during initialization cannot be seen at the ports, because the balance
 already sits at the limit after reset. Coverage of RTL lines and branches is
 given in section 9.
 
@@ -1224,8 +1236,8 @@ differs from the reference model.
 
 Row M34 was drawn in place of M33 while the line of M33 could not be found.
 The line was later found again under its new text, so both rows stay in the
-run, and the table holds 31 live rows, 15 in control and 16 in datapath
-logic.
+run. The table holds 31 rows that are run (30 in state live and M05
+waived), 15 in control and 16 in datapath logic.
 
 11 Formal proofs
 ================
