@@ -265,7 +265,7 @@ unless stated, and the random tests at seeds 1 to 3.
 4.1 Corner cases of the requirements
 ------------------------------------
 
-The corner cases named by the requirements are covered by the tests below.
+The corner cases named by the requirements are driven by the tests below.
 
 =========================== ====== =============================================
 Test                        Build  Point
@@ -449,7 +449,7 @@ enq_reject_flow             small  beats to a disabled queue and to a full
 The random tests send beats to a few hot queues and to the others, with
 lengths from 0 to 16,383, reserved bits and bad queue numbers now and then,
 per-queue writes of every field, disables and re-enables, register reads,
-QUEUE_COUNT changes, credit starvation and resets.
+QUEUE_COUNT changes, credit starvation and resets. They are listed below.
 
 =========================== ====== ======= ====================================
 Test                        Build  Seeds   Point
@@ -633,7 +633,7 @@ chain.
 
 Random stimulus rarely builds these chains, because consecutive pops must
 take their minima from one path. The chain streams therefore fill the empty
-tree in preorder: the testbench plans where every push lands by the push
+tree in preorder. The testbench plans where every push lands by the push
 rule of the tree specification (section 2.2) and gives each slot a key above
 its whole left neighbour subtree and below its own child subtree. Pops then
 walk the tree in preorder, and every new key is above every key in the tree,
@@ -780,10 +780,10 @@ push_after_pop_turn         a head arrival enters after a pop that  visibility_t
 
 The model also counts every tree operation kind, every status code, stale
 pops, open store outcomes, policy changes and refusals, SLVERR answers and
-resets, without a test that needs them. One event is never reached:
-``sp_clamp_low``. Rounds are given at commit from the class base or above, so
-an entering round can fall below the class floor only when the class empties
-no sooner than a lower round enters, which no test arranges.
+resets, without a test that needs them. One event, ``sp_clamp_low``, is never
+reached. Rounds are given at commit from the class base or above, so an
+entering round can fall below the class floor only when the class empties no
+sooner than a lower round enters, which no test arranges.
 
 The tree checker counts the forwarding chains and the bypasses of writes in
 flight, which the tree testbench needs (section 4.7.1).
