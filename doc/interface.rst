@@ -516,11 +516,11 @@ that occurred before its read address handshake.
 ----------------------------
 
 While CONTROL.DRAIN is 1, every beat gets DISABLED and pops go on.
-STATUS.DRAINED reads 1 when DRAIN is set and the store, the tree, the walker,
-the push FIFO and the output FIFO are empty. A policy change is made by
-setting DRAIN, waiting for DRAINED, writing POLICY and clearing DRAIN. Because
-the tree is empty at the change, the window of section 7 restarts from the
-first new key.
+STATUS.DRAIN_REQ reads DRAIN. STATUS.DRAINED reads 1 when DRAIN is set and the
+store, the tree, the walker, the push FIFO and the output FIFO are empty. A
+policy change is made by setting DRAIN, waiting for DRAINED, writing POLICY
+and clearing DRAIN. Because the tree is empty at the change, the window of
+section 7 restarts from the first new key.
 
 11 Reset and initialization
 ===========================
