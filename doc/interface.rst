@@ -487,8 +487,8 @@ reset values are loaded by the initialization sweep.
 Offset Name       Type Reset   Content
 ====== ========== ==== ======= =====================================================
 0x084  QCTRL      RW   0x001   bit 0 ENABLE, bit 1 PENDING (RO), bit 2 FLUSHING (RO),
-                                5:4 number of generations with a stale entry (RO),
-                                10:8 SP class
+                               5:4 number of generations with a stale entry (RO),
+                               10:8 SP class
 0x088  QCOST      RW   1       15:0 WFQ cost (inverse weight)
 0x08C  QBUDGET    RW   0       15:0 EDF budget in 64 ns ticks
 0x090  QCAP       RW   0xFFFF  15:0 occupancy cap in descriptors
