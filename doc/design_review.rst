@@ -61,7 +61,7 @@ The first review reported the findings in the table below.
 14 Register reads and the disable snapshot      minor    A per-queue access takes an enqueue slot,  dr14_reg_under_traffic
    have no free RAM port under traffic                   and counters are read from a copy.
 15 Reclaim records and the walk queue are       minor    Listed in the storage table of the         ``make elab`` array check
-   missing from the storage table                        microarchitecture document.
+   missing from the storage table                        microarchitecture document (section 7).
 == ============================================ ======== ========================================== ===================================
 
 3 Second review

@@ -631,15 +631,15 @@ full build, and the small build has depth 1 only. The deepest level of a
 chain may run any op, so a PUSH that a pop follows down its path ends a
 chain.
 
-Random stimulus rarely builds these chains, because consecutive pops must
-take their minima from one path. The chain streams therefore fill the empty
-tree in preorder. The testbench plans where every push lands by the push
-rule of the tree specification (section 2.2) and gives each slot a key above
-its whole left neighbour subtree and below its own child subtree. Pops then
-walk the tree in preorder, and every new key is above every key in the tree,
-so pushes and replaces follow the holes that the pops leave on the same
-path. Every op is issued in the cycle after the one before, so the pairs
-also meet in the bypasses of the writes in flight.
+Random stimulus rarely builds these chains, because consecutive pops must take
+their minima from one path. The chain streams therefore fill the empty tree in
+preorder. The testbench plans where every push lands by the push rule of the
+tree document (Jarafuel-PIFO tree, section 2.2) and gives each slot a key
+above its whole left neighbour subtree and below its own child subtree. Pops
+then walk the tree in preorder, and every new key is above every key in the
+tree, so pushes and replaces follow the holes that the pops leave on the same
+path. Every op is issued in the cycle after the one before, so the pairs also
+meet in the bypasses of the writes in flight.
 
 ``jf_tree_chk`` counts each chain by its depth, by the op at the flip-flop
 level and by the op at the deepest level, and counts each bypass of a write
@@ -1033,7 +1033,7 @@ built from the push order, and the tree monitor confirms it from the refill
 path of each pop. The forwarding chains are counted by the tree testbench
 alone (section 4.7.1), and the top-level tests do not read the counts. The
 chain streams plan the preorder fill from the push rule of the tree
-specification, so a tree that placed entries otherwise would reach fewer
+document, so a tree that placed entries otherwise would reach fewer
 chains and fail on the counts, not on the pop order. The fidelity figures come
 from one workload of 1,000 packets, on which one packet is 0.1 point, and the
 EDF gap moves by up to 2.3 points with the workload seed (section 6.3). The
