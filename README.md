@@ -16,7 +16,7 @@ PIFO tree of 21,844 entries. The RTL is Verilog-2005, targets ASAP7 at
                   v                                              v
   m_rsp <--+-------------+   rank    +----------+         +-----------+
            |  jf_qm      |<--------->| jf_rank  |         |  jf_regs  |
-           | E0..E4 pipe |           +----------+         +-----------+
+           | E0..E5 pipe |           +----------+         +-----------+
            | store, free |                ^ window              | config,
            +-------------+                |                     | counters
              |  ^   push FIFO  +----------+----+   ops   +-----------+
