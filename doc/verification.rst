@@ -795,11 +795,11 @@ flight, which the tree testbench needs (section 4.7.1).
 tests, with the largest enqueue-to-dequeue latency over all of them. The
 figures below were measured with ``make test`` at commit 10e45e2, where 68 of
 the 70 top-level tests of that commit passed (``reg_pop_counters`` and
-``fidelity_edf`` failed, section 7), except where a note below names a later
-run. The decision rates, the lone-queue rate and the idle latency were
-measured again at commit d413f51 with the same values (section 4.6). Where
-the requirements give no figure, the target column gives the limit of the
-test.
+``fidelity_edf`` failed, section 7). The notes below the table name the later
+runs of some rows. The decision rates, the lone-queue rate and the idle
+latency were measured again at commit d413f51 with the same values (section
+4.6). Where the requirements give no figure, the target column gives the
+limit of the test.
 
 ========================================== =========== ========= =====================
 Figure                                     Target      Measured  Test
