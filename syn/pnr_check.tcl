@@ -134,6 +134,114 @@ proc check_wires {} {
   row_zero "unrouted signal nets" $unrouted "unrouted nets"
 }
 
+# One shape of a pin, wire segment or via as {layer xlo ylo xhi yhi node}
+proc shape {layer box node {x 0} {y 0}} {
+  list $layer [expr {[$box xMin] + $x}] [expr {[$box yMin] + $y}] \
+    [expr {[$box xMax] + $x}] [expr {[$box yMax] + $y}] $node
+}
+
+proc find_root {node} {
+  upvar 1 parent parent
+  while {$parent($node) != $node} {
+    set node $parent($node)
+  }
+  return $node
+}
+
+# Pins and wire shapes on one layer that overlap or abut are joined. A routed
+# net must come out as one piece, so a pin cut off and a floating piece of
+# wire both fail it, and a wire that reads as no shape gives 0.
+proc count_pieces {net} {
+  set shapes {}
+  set node   0
+  foreach iterm [$net getITerms] {
+    foreach geometry [$iterm getGeometries] {
+      lappend shapes [shape {*}$geometry $node]
+    }
+    incr node
+  }
+  foreach bterm [$net getBTerms] {
+    foreach bpin [$bterm getBPins] {
+      foreach box [$bpin getBoxes] {
+        lappend shapes [shape [$box getTechLayer] $box $node]
+      }
+    }
+    incr node
+  }
+  set pins $node
+
+  $::wire_paths begin [$net getWire]
+  while {[$::wire_paths getNextPath $::wire_path]} {
+    while {[$::wire_paths getNextShape $::wire_shape]} {
+      set wire [$::wire_shape cget -shape]
+      if {![$wire isVia]} {
+        lappend shapes [shape [$wire getTechLayer] $wire $node]
+      } else {
+        set via [$wire getTechVia]
+        if {$via eq "NULL"} {
+          set via [$wire getVia]
+        }
+        foreach box [$via getBoxes] {
+          lappend shapes [shape [$box getTechLayer] $box $node {*}[$wire getViaXY]]
+        }
+      }
+      incr node
+    }
+  }
+  if {$node == $pins} {
+    return 0
+  }
+
+  for {set i 0} {$i < $node} {incr i} {
+    set parent($i) $i
+  }
+  set shapes [lsort -integer -index 1 $shapes]
+  set count  [llength $shapes]
+  for {set i 0} {$i < $count} {incr i} {
+    lassign [lindex $shapes $i] layer xlo ylo xhi yhi first
+    for {set j [expr {$i + 1}]} {$j < $count} {incr j} {
+      lassign [lindex $shapes $j] other_layer other_xlo other_ylo other_xhi other_yhi second
+      if {$other_xlo > $xhi} {
+        break
+      }
+      if {$other_layer eq $layer && $other_ylo <= $yhi && $other_yhi >= $ylo} {
+        set parent([find_root $first]) [find_root $second]
+      }
+    }
+  }
+  set pieces 0
+  for {set i 0} {$i < $node} {incr i} {
+    incr pieces [expr {[find_root $i] == $i}]
+  }
+  return $pieces
+}
+
+# Every routed signal net is traced from its own wires and pin shapes, so an
+# open that the router did not report is caught. A net without wires is left
+# to check_wires, which fails it when it has two or more pins.
+proc check_connectivity {} {
+  set ::wire_paths [odb::dbWirePathItr]
+  set ::wire_path  [odb::dbWirePath]
+  set ::wire_shape [odb::dbWirePathShape]
+  set traced 0
+  set open   0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]
+        || [$net getWire] eq "NULL"} {
+      continue
+    }
+    incr traced
+    if {[count_pieces $net] != 1} {
+      incr open
+      puts "open net [$net getName]"
+    }
+  }
+  if {$traced == 0} {
+    fail "no routed nets traced"
+  }
+  row_zero "open signal nets" $open "open nets"
+}
+
 proc check_instances {} {
   set unplaced 0
   foreach inst [[ord::get_db_block] getInsts] {
@@ -265,6 +373,7 @@ proc run_checks {} {
     return
   }
   check_wires
+  check_connectivity
   check_instances
   check_router_drc
   count_cells
