@@ -1572,6 +1572,10 @@ Check       Pass condition
 =========== ==================================================================
 Wires       Every net of two or more pins carries wires. Only power and ground
             nets are left out, so clock and reset nets are counted.
+Connections The wire segments, vias and pin shapes of every signal net that
+            carries wires form one piece, where shapes on one layer join if
+            they overlap or abut. A pin cut off and a floating piece of wire
+            both fail. A net without wires is left to the wires check.
 Placement   Every instance is placed, and ``check_placement`` finds no fault.
 Router DRC  The report exists and lists no violation, and its count equals the
             DRC markers that the router stored in the layout. A report that is
@@ -1587,8 +1591,12 @@ Slack       The worst setup and hold slack over every path group (clock, reset
 =========== ==================================================================
 
 The report also counts standard cells (without fill and tap cells), macros
-and their area. The check does not find a net whose wires miss one of its
-pins, and it does not check slew, capacitance or fan-out limits. Run alone on
+and their area. The connection trace takes the shapes as the layout stores
+them and leaves spacing, enclosure and shorts between nets to the router's
+DRC report. A net of one pin (an unused output, for example) carries no wires
+in these layouts, so it is not traced, while a tie cell's net is routed and
+traced like any other. Slew, capacitance and fan-out limits are not
+checked. Run alone on
 the final ``jf_regs`` layout, the router's own checker (``drt::check_drc``)
 lists 63 violations on M2 and M3 (48 end-of-line keep-out, 10 metal spacing,
 4 corner spacing and 1 end-of-line spacing) where the router's report lists
@@ -1642,7 +1650,12 @@ SDC fault was put in the project SDC (passed as ``SDC_FILE``) and, where
 stated, in the flow's copy as well. Every run failed with the reason shown.
 The last column gives the result of the previous version of the check, which
 read the flow's SDC copy, skipped clock nets, read only the corners listed in
-``CORNERS`` and counted a DRC report in an unknown format as clean.
+``CORNERS`` and counted a DRC report in an unknown format as clean. For the
+two open faults it gives the check as it stood before the connection trace
+was added. These faults were made by writing the wire of net ``_00090_``
+(one driver, two loads) back without the via or the segment that reaches
+pin ``_14273_/A``, and the SPEF was then dated after the layout, so the
+parasitics of the unbroken net still annotate it.
 
 ======= ======================================= ================================ ==========
 Layout  Fault                                   Reason reported                  Previous
@@ -1667,6 +1680,9 @@ jf_regs output delays removed from both SDCs    114 output ports missing        
 jf_regs wires of clock net                      1 unrouted nets                  pass
         ``clknet_3_1__leaf_clk`` deleted
 jf_regs wires of signal net ``_00096_`` deleted 1 unrouted nets                  fail
+jf_regs M1 to M2 via on pin ``_14273_/A`` of    1 open nets                      pass
+        net ``_00090_`` removed
+jf_regs M2 segment to that via removed          1 open nets                      pass
 jf_regs one flip-flop set unplaced              1 unplaced instances, placement  pass
                                                 check failed
 jf_regs SPEF deleted                            no parasitics                    no report
@@ -1684,6 +1700,12 @@ stopped, and the ``PASS`` from the earlier run stayed in the report. The
 tighter clock fails hold as well as setup, because the port delays are
 fractions of the period, so the minimum input and output delays fall from
 139 ps to 50 ps.
+
+Every layout of section 13.1 was checked again with the connection trace by
+``make pnr_check`` on a copy of the finished layout, and each passed with the
+same figures and no open net. The trace took about 34 s on ``jf_qm``
+(32,725 routed nets), 6 to 12 s on ``jf_regs`` (10,087) and 4 to 5 s on the
+full-size ``jf_deq`` (4,137), on the shared machine under load.
 
 13.3 Full size
 --------------

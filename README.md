@@ -112,7 +112,8 @@ Each unit is laid out alone with `make pnr PNR_TOP=<unit>`, because the
 whole block is far above the 40,000 cells that route on this machine. The
 sign-off needs every net routed, no router DRC violation, and setup and hold
 slack of 0 or more at the WC and BC corners, at 2,778 ps with the SDC's port
-delays. The check also fails on an unplaced cell, a net without parasitics, an
+delays. The check also fails on an open (a routed net whose wires and pins do
+not form one piece), an unplaced cell, a net without parasitics, an
 unconstrained port or endpoint, and a DRC report that disagrees with the
 router's markers in the layout. The table gives the layouts completed (slack
 in ps), all passing the current check. The RTL of every unit but jf_qm is
