@@ -36,6 +36,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# Macro halo and core size. The power grid trims the cell rows 2 um from
+# every macro, so where two macros of the full-size banks stand a little
+# more than two halos apart, the rows between them form a channel too
+# narrow for a VDD and VSS pair of M5 straps and the grid fails. At full
+# size the halo is 3.5 um at the sides, which keeps every such channel at
+# 3 um or wider, more than one strap pitch and pair (2.47 um), and the core
+# grows to give the macro placer the same room.
+ifeq ($(PNR_SIZE),full)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 3.5 2
+else
+export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
+endif
