@@ -1588,12 +1588,32 @@ Slack       The worst setup and hold slack over every path group (clock, reset
 
 The report also counts standard cells (without fill and tap cells), macros
 and their area. The check does not find a net whose wires miss one of its
-pins, and it does not check slew, capacitance or fan-out limits. Run alone on
-the final ``jf_regs`` layout, the router's own checker (``drt::check_drc``)
-lists 63 violations on M2 and M3 (48 end-of-line keep-out, 10 metal spacing,
-4 corner spacing and 1 end-of-line spacing) where the router's report lists
-none. The cause has not been found. ``make pnr`` does not run that checker,
-which took 215 s and 9.8 GB on this small unit.
+pins, and it does not check slew, capacitance or fan-out limits.
+
+The stand-alone checker of the router (``drt::check_drc``) is not part of the
+check, because its markers on a routed layout are false. It checks the layout
+in tiles of seven global-routing cells (3.99 um) and loads only the wiring
+within 4 um of each tile, yet it also reports what it finds at the edge of
+that window. A wire that starts just beyond the edge is left out while the
+vias on it are loaded, because their enclosures reach 5 nm further. The
+checker then sees two via enclosures of one net with a gap between them, or a
+line end where the wire runs on. It was run by hand with two threads on the
+routed layouts (``5_2_route.odb``) in the table below, where the router's
+report lists no violation.
+
+======= ===== ======= ======= ========= ===== ======
+Unit    Build Commit  Markers Layers    Time  Memory
+======= ===== ======= ======= ========= ===== ======
+jf_regs small 70f693a 49      M2, M3    178 s 9.1 GB
+jf_deq  full  d4bda8b 55      M2, M3    75 s  3.6 GB
+jf_tree small bb3fbb3 84      M2 to M4  126 s 6.8 GB
+======= ===== ======= ======= ========= ===== ======
+
+Every marker lies within 20 nm of a window edge, and each of the 34
+metal-spacing gaps that it flags is covered by metal in the final GDS. The
+final ``jf_regs`` layout gives the same 49 markers as the routed one. Checked
+with ``-box``, the ``jf_regs`` marker at x = 8.0 um appears only when the box
+takes in the tile at x = 0 to 3.99 um, whose window ends at 7.99 um.
 
 13.1 Results
 ------------

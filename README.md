@@ -187,10 +187,12 @@ listed below (slack in ps).
   not been run. jf_qm and jf_tree are too large for a full-size layout on
   this machine. At the
   reduced size jf_qm passed on an earlier commit only.
-- Run alone on the final jf_regs layout, the router's own DRC checker
-  (`drt::check_drc`) lists 63 spacing and end-of-line violations on M2 and
-  M3, where the router's report lists none. The cause has not been found, and
-  `make pnr` does not run that checker (verification document, section 13).
+- The router's report is the only DRC of `make pnr`. The stand-alone checker
+  of the router (`drt::check_drc`) is left out because it reports false
+  violations. On the routed jf_regs, jf_deq (full size) and jf_tree layouts
+  it lists 49, 55 and 84 spacing and end-of-line markers, each at the edge of
+  the wiring window that it loads around a tile, where it sees the vias on a
+  wire but not the wire (verification document, section 13).
 - Gate-level simulation (`make gls`) covers the synthesized netlist of the
   reduced-size build with hierarchy kept, at zero delay, not the flattened
   netlist that `make pnr` lays out. Only two top-level tests run on it, and of
