@@ -810,27 +810,28 @@ struct Totals {
   double rate() const { return offered == 0 ? 0.0 : static_cast<double>(accepted) / offered; }
 };
 
-// Lengths and counts by build: full size, small, and small with two RAM
-// levels. The deep build runs the biased chain stream far longer, because
-// chains through both RAM levels are rare at two ways and the stream needs
-// 100 of them.
-static int scaled(int full, int small, int small_deep) {
-#if defined(JF_CFG_SMALL) && defined(JF_CFG_SMALL_DEEP)
+// Lengths and counts by build: full size, then small with one or two RAM
+// levels
+static int scaled(int full, int small) {
+#if defined(JF_CFG_SMALL)
   (void)full;
-  (void)small;
-  return small_deep;
-#elif defined(JF_CFG_SMALL)
-  (void)full;
-  (void)small_deep;
   return small;
 #else
   (void)small;
-  (void)small_deep;
   return full;
 #endif
 }
 
-static int scaled(int full, int small) { return scaled(full, small, small); }
+// Length of the biased chain stream. The deep small build runs it far
+// longer, because chains through both RAM levels are rare at two ways and
+// the stream needs 100 of them.
+#if defined(JF_CFG_SMALL) && defined(JF_CFG_SMALL_DEEP)
+constexpr int kBiasedCycles = 240000;
+#elif defined(JF_CFG_SMALL)
+constexpr int kBiasedCycles = 8000;
+#else
+constexpr int kBiasedCycles = 80000;
+#endif
 
 static void report(const TreeBench &bench, const char *name, uint64_t seed, uint64_t start) {
   std::printf("stream %-15s seed %3" PRIu64 " cycles %8" PRIu64 " offered %8" PRIu64 " accepted %8" PRIu64
@@ -1269,7 +1270,7 @@ int main(int argc, char **argv) {
   chain_stream(bench, "pop_burst",      seed_base + 21, ChainPattern::kPopBurst,  scaled(40000, 4000));
   chain_stream(bench, "replace",        seed_base + 22, ChainPattern::kReplace,   scaled(40000, 4000));
   chain_stream(bench, "push_first",     seed_base + 23, ChainPattern::kPushFirst, scaled(40000, 4000));
-  chain_stream(bench, "biased",         seed_base + 24, ChainPattern::kBiased,    scaled(80000, 8000, 240000));
+  chain_stream(bench, "biased",         seed_base + 24, ChainPattern::kBiased,    kBiasedCycles);
   // clang-format on
 
   std::printf("METRIC tree_%s_op_rate_random %.4f\n", kBuildName, random_rate.rate());
