@@ -296,6 +296,7 @@ class TreeBench {
     free_index_.clear();
     for (uint32_t index = 0; index < (1u << kIndexBits); index++) free_index_.push_back(index);
     have_candidate_ = false;
+    since_reset_    = 0;
     note("reset");
   }
 
@@ -398,6 +399,13 @@ class TreeBench {
                   puts ? format_entry(offer->entry.bits()).c_str() : "", puts ? offer->raw_key : 0,
                   puts ? clamp_name(offer->clamp) : "-");
     current_ = text;
+
+    // Ready in every cycle but the first after a reset
+    if (since_reset_ > 0 && !top_->tree_op_ready && !failed_) {
+      fail("op ready", "tree_op_ready high from the second cycle after a reset on",
+           "low " + std::to_string(since_reset_) + " cycles after the reset");
+    }
+    since_reset_++;
 
     // Outputs against the state at the start of the cycle
     const bool first_valid   = top_->tree_first_valid;
@@ -778,6 +786,7 @@ class TreeBench {
   std::deque<std::string> history_;
   std::string current_;
 
+  uint64_t since_reset_ = 0;
   bool have_candidate_  = false;
   uint64_t candidate_   = 0;
   uint64_t last_taken_  = 0;
@@ -1275,6 +1284,8 @@ int main(int argc, char **argv) {
 
   std::printf("METRIC tree_%s_op_rate_random %.4f\n", kBuildName, random_rate.rate());
   std::printf("METRIC tree_%s_op_rate_same_path %.4f\n", kBuildName, push_pop_rate.rate());
+  const bool rate_missed = push_pop_rate.rate() < 1.0;
+  if (rate_missed) std::printf("FAIL same-path pairs took %.4f ops per cycle, not one\n", push_pop_rate.rate());
 
   // Forwarding cover over the whole run. Every depth is needed with a POP
   // and with a REPLACE at the last flip-flop level and with a PUSH at the
@@ -1318,7 +1329,7 @@ int main(int argc, char **argv) {
     std::printf("FAIL %d stream(s) failed\n", bench.failures());
     return 1;
   }
-  if (cover_missing != 0) return 1;
+  if (cover_missing != 0 || rate_missed) return 1;
   std::printf("PASS tree %s build\n", kBuildName);
   return 0;
 }
