@@ -425,72 +425,79 @@ static ProbeSetup probe_setup(Harness &h, uint32_t policy, const std::vector<uin
   return setup;
 }
 
-static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
-                              uint32_t burst_count) {
-  uint32_t nq = uint32_t(build_sizes().queues);
-  std::vector<uint32_t> background = {0, 1, 2, 3};
-  std::vector<uint32_t> probes;
-  for (uint32_t q = 4; q < std::min<uint32_t>(nq, 12); q++) probes.push_back(q);
-  set_policy_checked(h, policy);
-  ProbeSetup setup = probe_setup(h, policy, background, probes);
-  const uint64_t backlog = SMALL_BUILD ? 24 : 64;
+// Background queues kept backlogged while they are popped in every cycle.
+// Each new beat goes to the queue with the fewest descriptors, because SRPT
+// pops the shortest, and under WFQ the first lengths keep the tags of the
+// four queues apart.
+class Background {
+public:
+  Background(Harness &h, uint32_t policy, const ProbeSetup &setup,
+             const std::vector<uint32_t> &queues, uint64_t backlog)
+      : h_(h), policy_(policy), setup_(setup), queues_(queues), backlog_(backlog),
+        sent_to_(queues.size(), 0), pops_before_(queues.size(), 0) {
+    for (size_t i = 0; i < queues_.size(); i++)
+      pops_before_[i] = h_.model().queue(queues_[i]).pops_decided;
+  }
 
-  h.knobs.deq_ready     = 1.0;
-  h.model().record_pops = true;
-  h.model().pop_log.clear();
-  h.model().sent_log.clear();
-  uint64_t cover_before = h.model().cover_count("pop_at_visibility");
-
-  // Background backlog, fed to the queue with the fewest descriptors so
-  // that none runs dry (SRPT pops the shortest). WFQ tags of the four
-  // queues are kept apart by the first lengths.
-  std::vector<uint64_t> sent_to(background.size(), 0), pops_before(background.size(), 0);
-  for (size_t i = 0; i < background.size(); i++)
-    pops_before[i] = h.model().queue(background[i]).pops_decided;
-  auto outstanding = [&](size_t i) {
-    return sent_to[i] - (h.model().queue(background[i]).pops_decided - pops_before[i]);
-  };
-  auto feed = [&] {
-    if (h.enq_waiting() != 0) return;
+  void feed() {
+    if (h_.enq_waiting() != 0) return;
     uint64_t total = 0;
     size_t   least = 0;
-    for (size_t i = 0; i < background.size(); i++) {
+    for (size_t i = 0; i < queues_.size(); i++) {
       total += outstanding(i);
       if (outstanding(i) < outstanding(least)) least = i;
     }
-    if (total >= backlog) return;
-    uint32_t length = setup.background_length;
-    if (policy == POL_WFQ && sent_to[least] == 0) length = 16 * uint32_t(least) + 16;
-    sent_to[least]++;
-    h.send(background[least], length, setup.background_rank);
-  };
-  auto run_fed = [&](int cycles) {
+    if (total >= backlog_) return;
+    uint32_t length = setup_.background_length;
+    if (policy_ == POL_WFQ && sent_to_[least] == 0) length = 16 * uint32_t(least) + 16;
+    sent_to_[least]++;
+    h_.send(queues_[least], length, setup_.background_rank);
+  }
+
+  void run_fed(int cycles) {
     for (int i = 0; i < cycles; i++) {
       feed();
-      h.tick();
+      h_.tick();
     }
-  };
+  }
 
   // The background drains as fast as it is fed, so the dequeue stream is
   // held to refill it before every probe
-  auto refill = [&] {
-    h.knobs.deq_ready = 0.0;
-    bool full = h.run_until(
+  bool refill() {
+    h_.knobs.deq_ready = 0.0;
+    bool full = h_.run_until(
         [&] {
           feed();
-          return h.model().queued() + 4 >= backlog;
+          return h_.model().queued() + 4 >= backlog_;
         },
         20000, "the background backlog");
-    h.knobs.deq_ready = 1.0;
+    h_.knobs.deq_ready = 1.0;
     run_fed(16);
     return full;
-  };
+  }
 
-  // Probes, one at a time, each to an empty queue
+private:
+  uint64_t outstanding(size_t i) const {
+    return sent_to_[i] - (h_.model().queue(queues_[i]).pops_decided - pops_before_[i]);
+  }
+
+  Harness &h_;
+  uint32_t policy_;
+  ProbeSetup setup_;
+  std::vector<uint32_t> queues_;
+  uint64_t backlog_;
+  std::vector<uint64_t> sent_to_;
+  std::vector<uint64_t> pops_before_;
+};
+
+// Probes sent one at a time, each to an empty queue. Returns their handles.
+static std::vector<uint32_t> send_single_probes(Harness &h, Background &background,
+                                                const std::vector<uint32_t> &probes,
+                                                uint32_t count, uint32_t rank) {
   std::vector<uint32_t> handles;
-  for (uint32_t n = 0; n < probe_count; n++) {
+  for (uint32_t n = 0; n < count; n++) {
     uint32_t q = probes[n % probes.size()];
-    if (!refill()) break;
+    if (!background.refill()) break;
     bool ready = h.run_until(
         [&] {
           return h.enq_waiting() == 0 && h.model().queue(q).fifo.empty() &&
@@ -498,16 +505,22 @@ static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
         },
         4000, "an empty probe queue");
     if (!ready) break;
-    handles.push_back(h.send(q, 0, setup.probe_rank));
-    run_fed(24);
+    handles.push_back(h.send(q, 0, rank));
+    background.run_fed(24);
   }
+  return handles;
+}
 
-  // Bursts of three probes, so that head arrivals wait behind pops and the
-  // turn rule decides. Their own visibility is not counted, because a push
-  // may take the cycle in which the probe before it becomes visible.
+// Bursts of three probes, so that head arrivals wait behind pops and the
+// turn rule decides. Their own visibility is not counted, because a push
+// may take the cycle in which the probe before it becomes visible. Returns
+// the pushes that entered after a pop turn.
+static uint64_t send_probe_bursts(Harness &h, Background &background,
+                                  const std::vector<uint32_t> &probes, uint32_t count,
+                                  uint32_t rank) {
   uint64_t turns_before = h.model().cover_count("push_after_pop_turn");
-  for (uint32_t n = 0; n < burst_count; n++) {
-    if (!refill()) break;
+  for (uint32_t n = 0; n < count; n++) {
+    if (!background.refill()) break;
     bool ready = h.run_until(
         [&] {
           bool empty = h.enq_waiting() == 0 && h.model().arrivals_waiting() == 0;
@@ -517,19 +530,27 @@ static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
         },
         4000, "empty probe queues");
     if (!ready) break;
-    for (uint32_t i = 0; i < 3; i++) h.send(probes[i], 0, setup.probe_rank);
-    run_fed(32);
+    for (uint32_t i = 0; i < 3; i++) h.send(probes[i], 0, rank);
+    background.run_fed(32);
   }
-  uint64_t turns_after = h.model().cover_count("push_after_pop_turn");
-  h.settle(400000);
+  return h.model().cover_count("push_after_pop_turn") - turns_before;
+}
 
-  // Acceptance, insert and pop of every probe
+// Acceptance, insert and pop cycles of the single probes
+struct ProbeTiming {
+  uint64_t at_visibility = 0;
+  uint64_t insert_min    = UINT64_MAX;
+  uint64_t insert_max    = 0;
+  uint64_t pop_min       = UINT64_MAX;
+  uint64_t pop_max       = 0;
+};
+
+static ProbeTiming time_probes(Harness &h, uint32_t policy, const std::vector<uint32_t> &handles) {
   std::map<uint32_t, uint64_t> accepted;
   for (const Model::SentRecord &s : h.model().sent_log) accepted[s.handle] = s.accept_cycle;
   std::map<uint32_t, const Model::PopRecord *> popped;
   for (const Model::PopRecord &p : h.model().pop_log) popped[p.handle] = &p;
-  uint64_t at_visibility = 0, insert_min = UINT64_MAX, insert_max = 0, pop_min = UINT64_MAX,
-           pop_max = 0;
+  ProbeTiming t;
   for (uint32_t handle : handles) {
     auto a = accepted.find(handle);
     auto p = popped.find(handle);
@@ -539,36 +560,69 @@ static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
       continue;
     }
     const Model::PopRecord &pop = *p->second;
-    if (pop.cycle == pop.inserted + 2) at_visibility++;
-    insert_min = std::min(insert_min, pop.inserted - a->second);
-    insert_max = std::max(insert_max, pop.inserted - a->second);
-    pop_min    = std::min(pop_min, pop.cycle - a->second);
-    pop_max    = std::max(pop_max, pop.cycle - a->second);
+    if (pop.cycle == pop.inserted + 2) t.at_visibility++;
+    t.insert_min = std::min(t.insert_min, pop.inserted - a->second);
+    t.insert_max = std::max(t.insert_max, pop.inserted - a->second);
+    t.pop_min    = std::min(t.pop_min, pop.cycle - a->second);
+    t.pop_max    = std::max(t.pop_max, pop.cycle - a->second);
   }
-  uint64_t cover_after = h.model().cover_count("pop_at_visibility");
-  h.model().record_pops = false;
+  return t;
+}
 
+// Fails when a probe was not sent, was not taken two cycles after its
+// insert or was not counted by the model, or when a burst saw no pop turn
+static void report_visibility(Harness &h, uint32_t policy, size_t probes, uint32_t probe_count,
+                              const ProbeTiming &t, uint64_t visible_pops, uint32_t burst_count,
+                              uint64_t turns) {
   char line[300];
   snprintf(line, sizeof(line),
            "visibility policy=%s probes=%zu taken_two_cycles_after_insert=%llu "
            "accept_to_insert=%llu..%llu accept_to_pop=%llu..%llu bursts=%u pushes_after_a_pop_turn=%llu",
-           policy_name(policy), handles.size(), (unsigned long long)at_visibility,
-           (unsigned long long)(handles.empty() ? 0 : insert_min), (unsigned long long)insert_max,
-           (unsigned long long)(handles.empty() ? 0 : pop_min), (unsigned long long)pop_max,
-           burst_count, (unsigned long long)(turns_after - turns_before));
+           policy_name(policy), probes, (unsigned long long)t.at_visibility,
+           (unsigned long long)(probes == 0 ? 0 : t.insert_min), (unsigned long long)t.insert_max,
+           (unsigned long long)(probes == 0 ? 0 : t.pop_min), (unsigned long long)t.pop_max,
+           burst_count, (unsigned long long)turns);
   h.metric(line);
-  if (handles.size() != probe_count)
-    h.fail("%zu of %u probes sent under %s", handles.size(), probe_count, policy_name(policy));
-  if (at_visibility != handles.size())
+  if (probes != probe_count)
+    h.fail("%zu of %u probes sent under %s", probes, probe_count, policy_name(policy));
+  if (t.at_visibility != probes)
     h.fail("%llu of %zu probes under %s taken in the first cycle they were visible",
-           (unsigned long long)at_visibility, handles.size(), policy_name(policy));
-  if (cover_after - cover_before < handles.size())
+           (unsigned long long)t.at_visibility, probes, policy_name(policy));
+  if (visible_pops < probes)
     h.fail("%llu pops under %s took the only smallest visible key in its first visible cycle, "
-           "fewer than the %zu probes", (unsigned long long)(cover_after - cover_before),
-           policy_name(policy), handles.size());
-  if (turns_after - turns_before < burst_count)
-    h.fail("%llu pushes under %s waited for a pop turn in %u bursts",
-           (unsigned long long)(turns_after - turns_before), policy_name(policy), burst_count);
+           "fewer than the %zu probes", (unsigned long long)visible_pops, policy_name(policy),
+           probes);
+  if (turns < burst_count)
+    h.fail("%llu pushes under %s waited for a pop turn in %u bursts", (unsigned long long)turns,
+           policy_name(policy), burst_count);
+}
+
+static void visibility_probes(Harness &h, uint32_t policy, uint32_t probe_count,
+                              uint32_t burst_count) {
+  uint32_t nq = uint32_t(build_sizes().queues);
+  std::vector<uint32_t> background_queues = {0, 1, 2, 3};
+  std::vector<uint32_t> probes;
+  for (uint32_t q = 4; q < std::min<uint32_t>(nq, 12); q++) probes.push_back(q);
+  set_policy_checked(h, policy);
+  ProbeSetup setup = probe_setup(h, policy, background_queues, probes);
+
+  h.knobs.deq_ready     = 1.0;
+  h.model().record_pops = true;
+  h.model().pop_log.clear();
+  h.model().sent_log.clear();
+  uint64_t visible_before = h.model().cover_count("pop_at_visibility");
+  Background background(h, policy, setup, background_queues, SMALL_BUILD ? 24 : 64);
+
+  std::vector<uint32_t> handles =
+      send_single_probes(h, background, probes, probe_count, setup.probe_rank);
+  uint64_t turns = send_probe_bursts(h, background, probes, burst_count, setup.probe_rank);
+  h.settle(400000);
+
+  ProbeTiming timing    = time_probes(h, policy, handles);
+  uint64_t visible_pops = h.model().cover_count("pop_at_visibility") - visible_before;
+  h.model().record_pops = false;
+  report_visibility(h, policy, handles.size(), probe_count, timing, visible_pops, burst_count,
+                    turns);
 }
 
 JF_TEST(visibility_two_cycles) {
