@@ -197,6 +197,10 @@ static double same_path_rate(Harness &h, uint32_t policy, uint32_t hot_count, ui
 // them refilled from, as the tree monitor reports.
 constexpr double SAME_PATH_SHARE = 0.9;
 
+// No every-cycle test covers the same-path pattern, so its rate must be one
+// pop per cycle exactly, not the 0.995 of the longer backlogged windows
+constexpr double EVERY_CYCLE = 1.0;
+
 static void report_paths(Harness &h, const char *pattern, uint32_t policy,
                          const Harness::TreePath &paths) {
   double share = paths.pops == 0 ? 0.0 : double(paths.same) / double(paths.pops);
@@ -219,7 +223,7 @@ JF_TEST(rate_same_path) {
   Harness::TreePath paths;
   double rate = same_path_rate(h, POL_HOST, count, 1, period, 0, paths);
   report_paths(h, "same_path", POL_HOST, paths);
-  report_rate(h, "same_path", POL_HOST, count, rate, FULL_RATE);
+  report_rate(h, "same_path", POL_HOST, count, rate, EVERY_CYCLE);
 }
 
 // Second review case 5: top-class queues placed under one subtree
@@ -232,7 +236,7 @@ JF_TEST(sr5_sp_subtree_rate) {
   Harness::TreePath paths;
   double rate = same_path_rate(h, POL_SP, hot, depth, period, 5, paths);
   report_paths(h, "sp_subtree", POL_SP, paths);
-  report_rate(h, "sp_subtree", POL_SP, hot, rate, FULL_RATE);
+  report_rate(h, "sp_subtree", POL_SP, hot, rate, EVERY_CYCLE);
 }
 
 // ============================================================================
