@@ -548,9 +548,14 @@ JF_TEST(sr2_wfq_alternate) {
     }
     if (i > first_b + depth / 2) break;
   }
+
+  // A run of A can only be seen while A is backlogged
+  bool a_after = false;
+  for (size_t i = first_b + depth / 2 + 1; i < log.size(); i++) a_after = a_after || log[i].queue == 1;
   char line[128];
   snprintf(line, sizeof(line), "wfq_longest_run test=%s pops=%zu", h.test_name.c_str(), worst);
   h.metric(line);
+  expect(h, a_after, "A ran dry before the window after the first pop of B ended, so the test lost its point");
   expect(h, worst <= 3, "WFQ queue A won a long run of pops against B at equal weight");
 }
 
@@ -1281,9 +1286,10 @@ JF_TEST(reg_w1c_enable_refused) {
     disable_queue(h, q);
     h.run_until([&] { return !h.model().queue(q).flushing; }, 400, "walk");
     h.read(REG_QCTRL);
+    expect(h, h.model().stale_total() >= limit,
+           "stale entries stayed below the block limit, so the test lost its point");
     h.qwrite(q, REG_QCTRL, 1);
-    expect(h, h.model().stale_total() < limit || (h.read(REG_QCTRL) & 1) == 0,
-           "enable at the block stale limit took effect");
+    expect(h, (h.read(REG_QCTRL) & 1) == 0, "enable at the block stale limit took effect");
   }
   h.require_cover("enable_refused");
   h.require_cover("enable_refused_after_walk");
@@ -1315,10 +1321,8 @@ JF_TEST(reg_enable_cancel) {
   h.knobs.deq_ready = 1.0;
   h.settle();
   expect(h, (h.read(REG_QCTRL) & 7) == 0, "a cancelled enable took effect at the end of the walk");
-  if (!SMALL_BUILD) {
-    expect(h, (ctrl->rdata & 6) == 4, "QCTRL after a cancelled enable during the walk");
-    h.require_cover("enable_cancelled");
-  }
+  if (!SMALL_BUILD) expect(h, (ctrl->rdata & 6) == 4, "QCTRL after a cancelled enable during the walk");
+  h.require_cover("enable_cancelled");
   enable_queue(h, q);
   for (int i = 0; i < 8; i++) h.send(q, 64);
   h.settle();
