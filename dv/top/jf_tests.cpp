@@ -451,7 +451,10 @@ JF_TEST(enq_reject_flow) {
   char line[128];
   snprintf(line, sizeof(line), "enqueue_rate pattern=rejects_mixed beats_per_cycle=%.3f", rate);
   h.metric(line);
-  expect(h, rate >= 0.95, "beats to a disabled or full queue slowed the enqueue stream");
+
+  // Responses are always taken and at most every third beat can become a head
+  // arrival, so the handshake leaves no reason to drop s_enq_tready here
+  expect(h, rate >= 1.0, "beats to a disabled or full queue slowed the enqueue stream");
 }
 
 // Free entries plus queued descriptors account for the whole store
