@@ -727,7 +727,8 @@ void Model::process_tree_op() {
           break;
         }
       }
-      int best_class = record_pops ? best_visible_class() : 8;
+      int      best_class = record_pops ? best_visible_class() : 8;
+      uint32_t classes    = record_pops ? visible_classes() : 0;
       tree_erase(it);
       entries_by_gen_[q * 4 + gen]--;
 
@@ -776,7 +777,7 @@ void Model::process_tree_op() {
         s.last_pop_live  = true;
         recent_frees_.push_back({cycle_, 1});
         took_last = s.fifo.empty();
-        if (record_pops) pop_log.push_back(PopRecord{cycle_, q, d.handle, key, best_class, taken.inserted});
+        if (record_pops) pop_log.push_back(PopRecord{cycle_, q, d.handle, key, best_class, taken.inserted, classes});
       }
     }
     bool waiting = !arrivals_.empty() && arrivals_.front().commit_cycle + 2 <= cycle_;
@@ -945,6 +946,17 @@ int Model::best_visible_class() const {
     best = std::min<int>(best, (item.second.key >> 13) & 7);
   }
   return best;
+}
+
+// Classes of the visible live entries, one bit each
+uint32_t Model::visible_classes() const {
+  uint32_t classes = 0;
+  for (auto &item : tree_) {
+    if (item.second.inserted + 2 > cycle_) continue;
+    if (queues_[item.second.queue].gen != item.second.gen) continue;
+    classes |= 1u << ((item.second.key >> 13) & 7);
+  }
+  return classes;
 }
 
 void Model::update_window(bool inserted, const TreeEntry *entered, bool popped,

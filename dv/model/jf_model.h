@@ -456,6 +456,7 @@ public:
 
   uint32_t stale_total() const;
   int      best_visible_class() const;
+  uint32_t visible_classes() const;
   uint32_t credit_limit() const { return credit_limit_; }
 
   // Debit delays, in cycles after the pop, that have matched the block
@@ -474,6 +475,7 @@ public:
     uint32_t key;
     int      best_class;
     uint64_t inserted;
+    uint32_t classes;
   };
   struct SentRecord {
     uint64_t cycle;

@@ -755,13 +755,20 @@ JF_TEST(fidelity_sp) {
   if (!load_workload(h, w)) return;
   run_workload(h, w, POL_SP);
   uint64_t inversions = 0;
-  for (auto &p : h.model().pop_log)
+  uint64_t contested  = 0;
+  for (auto &p : h.model().pop_log) {
     if (int(w.cls[p.queue]) > p.best_class) inversions++;
-  char line[128];
-  snprintf(line, sizeof(line), "sp_priority_inversions workload=fidelity count=%llu pops=%zu",
-           (unsigned long long)inversions, h.model().pop_log.size());
+    if (p.classes & ~(1u << w.cls[p.queue])) contested++;
+  }
+  char line[160];
+  snprintf(line, sizeof(line),
+           "sp_priority_inversions workload=fidelity count=%llu pops=%zu pops_with_other_classes=%llu",
+           (unsigned long long)inversions, h.model().pop_log.size(), (unsigned long long)contested);
   h.metric(line);
   if (inversions != 0) h.fail("SP priority inversions on the fidelity workload");
+
+  // Without a pop that chooses between classes there is nothing to invert
+  if (contested == 0) h.fail("no pop of the fidelity workload had another class visible");
 }
 
 // ============================================================================
