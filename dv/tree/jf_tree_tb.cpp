@@ -262,9 +262,11 @@ class TreeBench {
     seed_     = seed;
     sp_mode_  = sp_mode;
     failed_   = false;
-    offered_  = 0;
-    accepted_ = 0;
-    peak_     = 0;
+    offered_     = 0;
+    accepted_    = 0;
+    peak_        = 0;
+    young_skips_ = 0;
+    meets_young_ = 0;
     history_.clear();
     cover_start_ = CoverCounts::read();
     random_.seed(seed);
@@ -296,6 +298,7 @@ class TreeBench {
     free_index_.clear();
     for (uint32_t index = 0; index < (1u << kIndexBits); index++) free_index_.push_back(index);
     have_candidate_ = false;
+    young_present_  = false;
     since_reset_    = 0;
     note("reset");
   }
@@ -317,6 +320,8 @@ class TreeBench {
   uint64_t offered() const { return offered_; }
   uint64_t accepted() const { return accepted_; }
   size_t peak() const { return peak_; }
+  uint64_t young_skips() const { return young_skips_; }
+  uint64_t meets_young() const { return meets_young_; }
   Random &random() { return random_; }
   const IdealPifo &model() const { return model_; }
 
@@ -420,6 +425,9 @@ class TreeBench {
     if (issued) accepted_++;
 
     if (issued && takes && !failed_) check_pop(first_young, first, second);
+    if (issued && takes && first_young) young_skips_++;
+    if (issued && young_present_) meets_young_++;
+    young_present_ = issued && puts;
     if (issued && puts && !failed_) insert(*offer);
     peak_ = std::max(peak_, model_.size());
 
@@ -799,9 +807,12 @@ class TreeBench {
   int64_t near_span_       = 16;
   ClampMix clamp_mix_;
 
-  uint64_t offered_  = 0;
-  uint64_t accepted_ = 0;
-  size_t peak_       = 0;
+  uint64_t offered_     = 0;
+  uint64_t accepted_    = 0;
+  size_t peak_          = 0;
+  uint64_t young_skips_ = 0;
+  uint64_t meets_young_ = 0;
+  bool young_present_   = false;
   CoverCounts cover_start_;
 };
 
@@ -844,9 +855,9 @@ constexpr int kBiasedCycles = 80000;
 
 static void report(const TreeBench &bench, const char *name, uint64_t seed, uint64_t start) {
   std::printf("stream %-15s seed %3" PRIu64 " cycles %8" PRIu64 " offered %8" PRIu64 " accepted %8" PRIu64
-              " peak %5zu %s\n",
+              " peak %5zu young skips %6" PRIu64 " meets %8" PRIu64 " %s\n",
               name, seed, bench.now() - start, bench.offered(), bench.accepted(), bench.peak(),
-              bench.ok() ? "ok" : "FAILED");
+              bench.young_skips(), bench.meets_young(), bench.ok() ? "ok" : "FAILED");
   std::printf("  %s: forwarding chains, %s\n", name, bench.stream_cover().depth_line().c_str());
 }
 
@@ -1059,6 +1070,14 @@ static void young_stream(TreeBench &bench, uint64_t seed, bool sp_mode, int cycl
   }
   bench.drain();
   report(bench, name, seed, start);
+
+  // About three in four ops follow an insert of the cycle before. Half is the
+  // floor, so a stream that stops meeting young entries fails.
+  if (bench.ok() && (bench.meets_young() * 2 < bench.accepted() || bench.young_skips() == 0)) {
+    bench.fail("young cover", "half the ops issued in the cycle after an insert, and a pop that skips a young head",
+               std::to_string(bench.meets_young()) + " of " + std::to_string(bench.accepted()) + " ops, " +
+                   std::to_string(bench.young_skips()) + " skips");
+  }
 }
 
 // Policy changes on a drained tree with no reset, after zero to three idle
