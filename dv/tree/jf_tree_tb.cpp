@@ -406,9 +406,10 @@ class TreeBench {
     current_ = text;
 
     // Ready in every cycle but the first after a reset
-    if (since_reset_ > 0 && !top_->tree_op_ready && !failed_) {
-      fail("op ready", "tree_op_ready high from the second cycle after a reset on",
-           "low " + std::to_string(since_reset_) + " cycles after the reset");
+    if (bool(top_->tree_op_ready) != (since_reset_ > 0) && !failed_) {
+      fail("op ready", "tree_op_ready low in the first cycle after a reset and high from then on",
+           std::string(top_->tree_op_ready ? "high" : "low") + " in cycle " + std::to_string(since_reset_ + 1) +
+               " after the reset");
     }
     since_reset_++;
 
