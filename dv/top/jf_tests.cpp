@@ -664,6 +664,7 @@ JF_TEST(sr6_sp_disable_reclaim) {
   expect(h, on->response_cycle - issued <= 24, "re-enable during the walk did not complete at once");
   AxiHandle ctrl = h.axi_read(REG_QCTRL);
   run_fed([&] { return ctrl->done; }, 200, "QCTRL read");
+  // The walks of the small build end before this read returns
   if (!SMALL_BUILD)
     expect(h, (ctrl->rdata & 2) != 0, "QCTRL.PENDING not set while the enable is held");
   run_fed([&] { return h.model().queue(victim).enabled; }, depth + 400, "held enable");
@@ -1324,6 +1325,7 @@ JF_TEST(reg_enable_cancel) {
   h.knobs.deq_ready = 1.0;
   h.settle();
   expect(h, (h.read(REG_QCTRL) & 7) == 0, "a cancelled enable took effect at the end of the walk");
+  // The walks of the small build end before this read returns
   if (!SMALL_BUILD) expect(h, (ctrl->rdata & 6) == 4, "QCTRL after a cancelled enable during the walk");
   h.require_cover("enable_cancelled");
   enable_queue(h, q);
