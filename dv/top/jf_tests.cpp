@@ -149,6 +149,7 @@ JF_TEST(corner_key_wrap) {
   }
 
   // EDF keys around the wrap of time_ns[21:6]
+  uint64_t host_wraps = h.model().cover_count("key_wrap");
   h.set_policy(POL_EDF);
   h.time_base = (uint64_t(0xFFF0) << 6) - h.time_ns() + h.time_base;
   for (uint32_t q = 0; q < nq; q++) h.qwrite(q, REG_QBUDGET, q * 7);
@@ -158,6 +159,7 @@ JF_TEST(corner_key_wrap) {
   }
   h.settle();
   h.read(REG_CNT_CLAMPS);
+  expect(h, h.model().cover_count("key_wrap") > host_wraps, "no EDF key entered across the wrap");
   h.require_cover("key_wrap");
   h.require_cover("clamp_low");
   h.require_cover("clamp_high");
