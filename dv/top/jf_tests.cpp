@@ -96,11 +96,18 @@ JF_TEST(corner_enq_last_pop) {
   h.require_cover("enq_meets_last_pop", 4);
 }
 
+// Entries that the flip-flop levels of the tree hold, 2 + 4 in the small
+// build and 4 + 16 + 64 at full size
+static size_t flop_level_entries() { return SMALL_BUILD ? 6 : 84; }
+
 // Pushes and replaces back to back at full rate with keys near the minimum,
-// so pushes descend through nodes that a replace is refilling.
-static void push_replace_traffic(Harness &h, uint32_t queues, uint64_t beats) {
+// so pushes descend through nodes that a replace is refilling. With
+// ram_levels set, the tree must hold more entries than its flip-flop levels
+// at some point, so pushes reach the RAM levels.
+static void push_replace_traffic(Harness &h, uint32_t queues, uint64_t beats, bool ram_levels) {
   h.reset();
   uint32_t center = 1000;
+  size_t   peak   = 0;
   for (uint64_t i = 0; i < beats; i++) {
     uint32_t q = uint32_t(h.pick(0, queues - 1));
     for (int tries = 0; tries < 8 && h.chance(0.5); tries++) {
@@ -114,17 +121,22 @@ static void push_replace_traffic(Harness &h, uint32_t queues, uint64_t beats) {
     if (h.chance(0.3)) rank = center - uint32_t(h.pick(0, 20));
     h.send(q, uint32_t(h.pick(0, 300)), rank);
     if (i % 8 == 0) center += 3;
-    while (h.enq_waiting() > 8) h.tick();
+    while (h.enq_waiting() > 8) {
+      h.tick();
+      peak = std::max(peak, h.model().tree_size());
+    }
   }
   h.settle();
+  if (ram_levels && peak <= flop_level_entries())
+    h.fail("the tree held at most %zu entries, so no push reached the RAM levels", peak);
   h.require_cover("op_push_after_replace", 20);
   h.require_cover("op_replace_after_push", 20);
   h.require_cover("op_replace_arrival", 10);
 }
 
-JF_TEST(corner_push_replace) { push_replace_traffic(h, queues_in_build(), 6000); }
+JF_TEST(corner_push_replace) { push_replace_traffic(h, queues_in_build(), 6000, false); }
 
-JF_TEST(corner_push_replace_full) { push_replace_traffic(h, 3000, 30000); }
+JF_TEST(corner_push_replace_full) { push_replace_traffic(h, 3000, 30000, true); }
 
 // Keys on both sides of the 2^16 wrap, at and past the window edges
 JF_TEST(corner_key_wrap) {
