@@ -96,11 +96,18 @@ JF_TEST(corner_enq_last_pop) {
   h.require_cover("enq_meets_last_pop", 4);
 }
 
+// Entries that the flip-flop levels of the tree hold, 2 + 4 in the small
+// build and 4 + 16 + 64 at full size
+static size_t flop_level_entries() { return SMALL_BUILD ? 6 : 84; }
+
 // Pushes and replaces back to back at full rate with keys near the minimum,
-// so pushes descend through nodes that a replace is refilling.
-static void push_replace_traffic(Harness &h, uint32_t queues, uint64_t beats) {
+// so pushes descend through nodes that a replace is refilling. With
+// ram_levels set, the tree must hold more entries than its flip-flop levels
+// at some point, so pushes reach the RAM levels.
+static void push_replace_traffic(Harness &h, uint32_t queues, uint64_t beats, bool ram_levels) {
   h.reset();
   uint32_t center = 1000;
+  size_t   peak   = 0;
   for (uint64_t i = 0; i < beats; i++) {
     uint32_t q = uint32_t(h.pick(0, queues - 1));
     for (int tries = 0; tries < 8 && h.chance(0.5); tries++) {
@@ -114,17 +121,22 @@ static void push_replace_traffic(Harness &h, uint32_t queues, uint64_t beats) {
     if (h.chance(0.3)) rank = center - uint32_t(h.pick(0, 20));
     h.send(q, uint32_t(h.pick(0, 300)), rank);
     if (i % 8 == 0) center += 3;
-    while (h.enq_waiting() > 8) h.tick();
+    while (h.enq_waiting() > 8) {
+      h.tick();
+      peak = std::max(peak, h.model().tree_size());
+    }
   }
   h.settle();
+  if (ram_levels && peak <= flop_level_entries())
+    h.fail("the tree held at most %zu entries, so no push reached the RAM levels", peak);
   h.require_cover("op_push_after_replace", 20);
   h.require_cover("op_replace_after_push", 20);
   h.require_cover("op_replace_arrival", 10);
 }
 
-JF_TEST(corner_push_replace) { push_replace_traffic(h, queues_in_build(), 6000); }
+JF_TEST(corner_push_replace) { push_replace_traffic(h, queues_in_build(), 6000, false); }
 
-JF_TEST(corner_push_replace_full) { push_replace_traffic(h, 3000, 30000); }
+JF_TEST(corner_push_replace_full) { push_replace_traffic(h, 3000, 30000, true); }
 
 // Keys on both sides of the 2^16 wrap, at and past the window edges
 JF_TEST(corner_key_wrap) {
@@ -149,6 +161,7 @@ JF_TEST(corner_key_wrap) {
   }
 
   // EDF keys around the wrap of time_ns[21:6]
+  uint64_t host_wraps = h.model().cover_count("key_wrap");
   h.set_policy(POL_EDF);
   h.time_base = (uint64_t(0xFFF0) << 6) - h.time_ns() + h.time_base;
   for (uint32_t q = 0; q < nq; q++) h.qwrite(q, REG_QBUDGET, q * 7);
@@ -158,6 +171,7 @@ JF_TEST(corner_key_wrap) {
   }
   h.settle();
   h.read(REG_CNT_CLAMPS);
+  expect(h, h.model().cover_count("key_wrap") > host_wraps, "no EDF key entered across the wrap");
   h.require_cover("key_wrap");
   h.require_cover("clamp_low");
   h.require_cover("clamp_high");
@@ -451,7 +465,10 @@ JF_TEST(enq_reject_flow) {
   char line[128];
   snprintf(line, sizeof(line), "enqueue_rate pattern=rejects_mixed beats_per_cycle=%.3f", rate);
   h.metric(line);
-  expect(h, rate >= 0.95, "beats to a disabled or full queue slowed the enqueue stream");
+
+  // Responses are always taken and at most every third beat can become a head
+  // arrival, so the handshake leaves no reason to drop s_enq_tready here
+  expect(h, rate >= 1.0, "beats to a disabled or full queue slowed the enqueue stream");
 }
 
 // Free entries plus queued descriptors account for the whole store
@@ -548,9 +565,14 @@ JF_TEST(sr2_wfq_alternate) {
     }
     if (i > first_b + depth / 2) break;
   }
+
+  // A run of A can only be seen while A is backlogged
+  bool a_after = false;
+  for (size_t i = first_b + depth / 2 + 1; i < log.size(); i++) a_after = a_after || log[i].queue == 1;
   char line[128];
   snprintf(line, sizeof(line), "wfq_longest_run test=%s pops=%zu", h.test_name.c_str(), worst);
   h.metric(line);
+  expect(h, a_after, "A ran dry before the window after the first pop of B ended, so the test lost its point");
   expect(h, worst <= 3, "WFQ queue A won a long run of pops against B at equal weight");
 }
 
@@ -656,6 +678,7 @@ JF_TEST(sr6_sp_disable_reclaim) {
   expect(h, on->response_cycle - issued <= 24, "re-enable during the walk did not complete at once");
   AxiHandle ctrl = h.axi_read(REG_QCTRL);
   run_fed([&] { return ctrl->done; }, 200, "QCTRL read");
+  // The walks of the small build end before this read returns
   if (!SMALL_BUILD)
     expect(h, (ctrl->rdata & 2) != 0, "QCTRL.PENDING not set while the enable is held");
   run_fed([&] { return h.model().queue(victim).enabled; }, depth + 400, "held enable");
@@ -1281,9 +1304,10 @@ JF_TEST(reg_w1c_enable_refused) {
     disable_queue(h, q);
     h.run_until([&] { return !h.model().queue(q).flushing; }, 400, "walk");
     h.read(REG_QCTRL);
+    expect(h, h.model().stale_total() >= limit,
+           "stale entries stayed below the block limit, so the test lost its point");
     h.qwrite(q, REG_QCTRL, 1);
-    expect(h, h.model().stale_total() < limit || (h.read(REG_QCTRL) & 1) == 0,
-           "enable at the block stale limit took effect");
+    expect(h, (h.read(REG_QCTRL) & 1) == 0, "enable at the block stale limit took effect");
   }
   h.require_cover("enable_refused");
   h.require_cover("enable_refused_after_walk");
@@ -1315,10 +1339,9 @@ JF_TEST(reg_enable_cancel) {
   h.knobs.deq_ready = 1.0;
   h.settle();
   expect(h, (h.read(REG_QCTRL) & 7) == 0, "a cancelled enable took effect at the end of the walk");
-  if (!SMALL_BUILD) {
-    expect(h, (ctrl->rdata & 6) == 4, "QCTRL after a cancelled enable during the walk");
-    h.require_cover("enable_cancelled");
-  }
+  // The walks of the small build end before this read returns
+  if (!SMALL_BUILD) expect(h, (ctrl->rdata & 6) == 4, "QCTRL after a cancelled enable during the walk");
+  h.require_cover("enable_cancelled");
   enable_queue(h, q);
   for (int i = 0; i < 8; i++) h.send(q, 64);
   h.settle();

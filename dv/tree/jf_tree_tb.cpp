@@ -262,9 +262,11 @@ class TreeBench {
     seed_     = seed;
     sp_mode_  = sp_mode;
     failed_   = false;
-    offered_  = 0;
-    accepted_ = 0;
-    peak_     = 0;
+    offered_     = 0;
+    accepted_    = 0;
+    peak_        = 0;
+    young_skips_ = 0;
+    meets_young_ = 0;
     history_.clear();
     cover_start_ = CoverCounts::read();
     random_.seed(seed);
@@ -296,6 +298,8 @@ class TreeBench {
     free_index_.clear();
     for (uint32_t index = 0; index < (1u << kIndexBits); index++) free_index_.push_back(index);
     have_candidate_ = false;
+    young_present_  = false;
+    since_reset_    = 0;
     note("reset");
   }
 
@@ -316,6 +320,8 @@ class TreeBench {
   uint64_t offered() const { return offered_; }
   uint64_t accepted() const { return accepted_; }
   size_t peak() const { return peak_; }
+  uint64_t young_skips() const { return young_skips_; }
+  uint64_t meets_young() const { return meets_young_; }
   Random &random() { return random_; }
   const IdealPifo &model() const { return model_; }
 
@@ -399,6 +405,14 @@ class TreeBench {
                   puts ? clamp_name(offer->clamp) : "-");
     current_ = text;
 
+    // Ready in every cycle but the first after a reset
+    if (bool(top_->tree_op_ready) != (since_reset_ > 0) && !failed_) {
+      fail("op ready", "tree_op_ready low in the first cycle after a reset and high from then on",
+           std::string(top_->tree_op_ready ? "high" : "low") + " in cycle " + std::to_string(since_reset_ + 1) +
+               " after the reset");
+    }
+    since_reset_++;
+
     // Outputs against the state at the start of the cycle
     const bool first_valid   = top_->tree_first_valid;
     const uint64_t first     = top_->tree_first_entry;
@@ -412,6 +426,9 @@ class TreeBench {
     if (issued) accepted_++;
 
     if (issued && takes && !failed_) check_pop(first_young, first, second);
+    if (issued && takes && first_young) young_skips_++;
+    if (issued && young_present_) meets_young_++;
+    young_present_ = issued && puts;
     if (issued && puts && !failed_) insert(*offer);
     peak_ = std::max(peak_, model_.size());
 
@@ -778,6 +795,7 @@ class TreeBench {
   std::deque<std::string> history_;
   std::string current_;
 
+  uint64_t since_reset_ = 0;
   bool have_candidate_  = false;
   uint64_t candidate_   = 0;
   uint64_t last_taken_  = 0;
@@ -790,9 +808,12 @@ class TreeBench {
   int64_t near_span_       = 16;
   ClampMix clamp_mix_;
 
-  uint64_t offered_  = 0;
-  uint64_t accepted_ = 0;
-  size_t peak_       = 0;
+  uint64_t offered_     = 0;
+  uint64_t accepted_    = 0;
+  size_t peak_          = 0;
+  uint64_t young_skips_ = 0;
+  uint64_t meets_young_ = 0;
+  bool young_present_   = false;
   CoverCounts cover_start_;
 };
 
@@ -810,33 +831,34 @@ struct Totals {
   double rate() const { return offered == 0 ? 0.0 : static_cast<double>(accepted) / offered; }
 };
 
-// Lengths and counts by build: full size, small, and small with two RAM
-// levels. The deep build runs the biased chain stream far longer, because
-// chains through both RAM levels are rare at two ways and the stream needs
-// 100 of them.
-static int scaled(int full, int small, int small_deep) {
-#if defined(JF_CFG_SMALL) && defined(JF_CFG_SMALL_DEEP)
+// Lengths and counts by build: full size, then small with one or two RAM
+// levels
+static int scaled(int full, int small) {
+#if defined(JF_CFG_SMALL)
   (void)full;
-  (void)small;
-  return small_deep;
-#elif defined(JF_CFG_SMALL)
-  (void)full;
-  (void)small_deep;
   return small;
 #else
   (void)small;
-  (void)small_deep;
   return full;
 #endif
 }
 
-static int scaled(int full, int small) { return scaled(full, small, small); }
+// Length of the biased chain stream. The deep small build runs it far
+// longer, because chains through both RAM levels are rare at two ways and
+// the stream needs 100 of them.
+#if defined(JF_CFG_SMALL) && defined(JF_CFG_SMALL_DEEP)
+constexpr int kBiasedCycles = 240000;
+#elif defined(JF_CFG_SMALL)
+constexpr int kBiasedCycles = 8000;
+#else
+constexpr int kBiasedCycles = 80000;
+#endif
 
 static void report(const TreeBench &bench, const char *name, uint64_t seed, uint64_t start) {
   std::printf("stream %-15s seed %3" PRIu64 " cycles %8" PRIu64 " offered %8" PRIu64 " accepted %8" PRIu64
-              " peak %5zu %s\n",
+              " peak %5zu young skips %6" PRIu64 " meets %8" PRIu64 " %s\n",
               name, seed, bench.now() - start, bench.offered(), bench.accepted(), bench.peak(),
-              bench.ok() ? "ok" : "FAILED");
+              bench.young_skips(), bench.meets_young(), bench.ok() ? "ok" : "FAILED");
   std::printf("  %s: forwarding chains, %s\n", name, bench.stream_cover().depth_line().c_str());
 }
 
@@ -1049,6 +1071,14 @@ static void young_stream(TreeBench &bench, uint64_t seed, bool sp_mode, int cycl
   }
   bench.drain();
   report(bench, name, seed, start);
+
+  // About three in four ops follow an insert of the cycle before. Half is the
+  // floor, so a stream that stops meeting young entries fails.
+  if (bench.ok() && (bench.meets_young() * 2 < bench.accepted() || bench.young_skips() == 0)) {
+    bench.fail("young cover", "half the ops issued in the cycle after an insert, and a pop that skips a young head",
+               std::to_string(bench.meets_young()) + " of " + std::to_string(bench.accepted()) + " ops, " +
+                   std::to_string(bench.young_skips()) + " skips");
+  }
 }
 
 // Policy changes on a drained tree with no reset, after zero to three idle
@@ -1269,11 +1299,13 @@ int main(int argc, char **argv) {
   chain_stream(bench, "pop_burst",      seed_base + 21, ChainPattern::kPopBurst,  scaled(40000, 4000));
   chain_stream(bench, "replace",        seed_base + 22, ChainPattern::kReplace,   scaled(40000, 4000));
   chain_stream(bench, "push_first",     seed_base + 23, ChainPattern::kPushFirst, scaled(40000, 4000));
-  chain_stream(bench, "biased",         seed_base + 24, ChainPattern::kBiased,    scaled(80000, 8000, 240000));
+  chain_stream(bench, "biased",         seed_base + 24, ChainPattern::kBiased,    kBiasedCycles);
   // clang-format on
 
   std::printf("METRIC tree_%s_op_rate_random %.4f\n", kBuildName, random_rate.rate());
   std::printf("METRIC tree_%s_op_rate_same_path %.4f\n", kBuildName, push_pop_rate.rate());
+  const bool rate_missed = push_pop_rate.rate() < 1.0;
+  if (rate_missed) std::printf("FAIL same-path pairs took %.4f ops per cycle, not one\n", push_pop_rate.rate());
 
   // Forwarding cover over the whole run. Every depth is needed with a POP
   // and with a REPLACE at the last flip-flop level and with a PUSH at the
@@ -1317,7 +1349,7 @@ int main(int argc, char **argv) {
     std::printf("FAIL %d stream(s) failed\n", bench.failures());
     return 1;
   }
-  if (cover_missing != 0) return 1;
+  if (cover_missing != 0 || rate_missed) return 1;
   std::printf("PASS tree %s build\n", kBuildName);
   return 0;
 }
