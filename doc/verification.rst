@@ -278,11 +278,14 @@ corner_enq_last_pop         small  A second beat of a queue follows its lone
 corner_push_replace         small  Pushes and replaces back to back at full
                                    rate with keys near the minimum.
 corner_push_replace_full    full   The same on 3,000 queues, so pushes descend
-                                   the RAM levels.
+                                   the RAM levels. Fails when the tree never
+                                   holds more than the 84 entries of its
+                                   flip-flop levels.
 corner_key_wrap             small  Host ranks around 0xFFF0 on both sides of
                                    the wrap, at and past both window edges, and
                                    EDF keys across the wrap of
-                                   ``time_ns[21:6]``.
+                                   ``time_ns[21:6]``. Fails when no EDF key
+                                   enters across the wrap (``key_wrap``).
 corner_flush_root           small  A disable of the queue at the root commits
                                    from two cycles before to three cycles
                                    after its pop decision.
@@ -393,12 +396,16 @@ The six cases of the second review have the tests below.
 1   sr1_host_order              small  ranks 100, 50 and 20 held by credits
                                        leave as C, B, A
 2   sr2_wfq_alternate           full   1,000 packets of A, then B at equal
-                                       weight: no run of A longer than 3
+                                       weight: no run of A longer than 3 in
+                                       the 500 pops after the first pop of B,
+                                       and a pop of A after them, so A was
+                                       backlogged throughout
 3   sr3_sp_idle_return          small  an SP queue back after 6,000 rounds is
                                        served within 8 rounds of the current
 4   sr4_srpt_remaining          small  five packets of B finish before ten of A
 5   sr5_sp_subtree_rate         full   eight class-0 queues under one subtree,
-                                       one pop per cycle
+                                       a pop in every cycle of a 600-cycle
+                                       window
 6   sr6_sp_disable_reclaim      both   a disabled class-7 queue behind busy
                                        class-0 queues: entries return, the
                                        re-enable answers within 24 cycles and
@@ -424,9 +431,15 @@ reg_slverr                  both   partial strobes, unmapped offsets, QSEL at
 reg_w1c_enable_refused      small  ERROR bits set by a refused POLICY write
                                    and by enables refused at 3 stale entries
                                    and at the block stale limit, cleared one
-                                   bit at a time
+                                   bit at a time, failing when the stale
+                                   entries have not reached the limit before
+                                   the last enable
 reg_enable_cancel           both   a held enable cancelled before the walk
-                                   ends leaves the queue disabled
+                                   ends leaves the queue disabled, and
+                                   ``enable_cancelled`` is reached in both
+                                   builds. QCTRL read during the walk is
+                                   checked at full size only, because the
+                                   walk of the small build ends first
 reg_drain_policy            small  POLICY refused without DRAINED and for
                                    values above 4, DRAINED timing, a change
                                    through every policy
@@ -439,8 +452,8 @@ reset_first_cycle           both   three resets with requests held on every
                                    port through initialization
 reset_mid_traffic           small  eight resets at random points of traffic
 enq_reject_flow             small  beats to a disabled queue and to a full
-                                   queue, mixed with others, keep at least
-                                   0.95 beats per cycle
+                                   queue, mixed with others, with a beat
+                                   accepted in every cycle
 =========================== ====== =============================================
 
 4.5 Random regressions
@@ -486,9 +499,10 @@ rate_lone                   full   one queue of 2,000 descriptors under each
 rate_same_path              full   200 single-descriptor queues pushed at the
                                    end of every 64 pushes behind larger filler
                                    keys, so the minima refill from one path.
-                                   Fails below 0.995 pops per cycle and when
-                                   fewer than 9 in 10 pops of the window
-                                   follow the path of the pop before them
+                                   Fails on any cycle of the 150-cycle window
+                                   without a pop and when fewer than 9 in 10
+                                   pops of the window follow the path of the
+                                   pop before them
 latency_idle                both   one beat at a time on an idle port, 20
                                    beats under each policy
 rate_every_cycle            full   4 queues of 640 and 64 queues of 40
@@ -504,7 +518,9 @@ visibility_two_cycles       both   40 single probes and 10 bursts of three
                                    under each policy, section 4.6.1
 fidelity_sp                 full   the fidelity workload under SP, counting
                                    pops whose class is above the best class
-                                   visible in the tree
+                                   visible in the tree. Fails on any such
+                                   pop, and when no pop had an entry of
+                                   another class visible
 fidelity_edf                full   the fidelity workload under EDF against the
                                    ideal-EDF model of section 6.1, with the
                                    model variants of section 6.2
@@ -603,13 +619,17 @@ Stream              Point
 random              push, pop and replace in segments of random weights and
                     occupancy caps, one op in every cycle (also under SP)
 random_gaps         the same with idle cycles
-reset               resets under traffic, with a push in the first cycle after
+reset               resets under traffic, with a push offered in the first
+                    cycle after, which the tree must refuse
 wrap                keys at the window edges carried across the 2^16 wrap
 fill_*              fills to capacity in several key orders, replaces at
                     capacity, drains
 near_full           within a few entries of capacity, keys at the minimum
 same_path           pairs of a pop and a push on one path, section 4.7.2
-young               every op meets the entry inserted one cycle before it
+young               a push or replace of a new minimum or a key next to it,
+                    then a pop or replace in the next cycle that must skip it,
+                    at occupancies on both sides of the level boundaries (also
+                    under SP)
 mode_switch         policy changes on a drained tree without a reset
 pop_burst           runs of 5 to 12 pops on a preorder fill, each followed by
                     as many pushes
@@ -618,6 +638,15 @@ push_first          a push, then four pops or four replaces on its path
 biased              random push, pop and replace in runs of one to four, all
                     below the path that the preorder fill walks
 =================== ============================================================
+
+``tree_op_ready`` must be low in the first cycle after every reset and high
+in every cycle after it. Each stream prints its cycles, the ops offered and
+accepted, the peak occupancy, the pops that skipped a young head
+(``young skips``) and the ops issued in the cycle after an insert
+(``meets``). About three in four ops of the young and sp_young streams follow
+an insert (0.67 to 0.75 measured on the current tests). A young stream fails
+when fewer than half of its ops follow an insert or when no pop skipped a
+young head.
 
 4.7.1 Forwarding chains
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -687,7 +716,8 @@ hole and settles at the bottom of the column, and each pop refills the last
 flip-flop level from the node that the push before it is writing. The stream
 fails when fewer than 9 in 10 pops of the measured pairs meet their push in a
 forwarding chain. The share is printed as ``tree_<build>_same_path_share``
-and the op rate of the pairs as ``tree_<build>_op_rate_same_path``.
+and the op rate of the pairs as ``tree_<build>_op_rate_same_path``, and the
+testbench fails when the pairs take less than one op per cycle.
 
 4.8 Unit testbenches
 --------------------
@@ -836,10 +866,12 @@ cycles
 
 The decision rates hold for each of the five policies, which ``make test``
 prints on separate lines. A rate of 0.995 or more over the measured window
-counts as one pop per cycle in the rate tests, and ``rate_every_cycle`` and
-``rate_every_cycle_all`` require a pop in every cycle of it (section 4.6). The
-largest latency comes from ``corner_all_queues``, where 32,768 descriptors
-wait behind a held dequeue stream.
+counts as one pop per cycle in ``rate_q4``, ``rate_q64`` and
+``corner_all_queues``. ``rate_every_cycle``, ``rate_every_cycle_all``,
+``rate_same_path`` and ``sr5_sp_subtree_rate`` require a pop in every cycle of
+their window (section 4.6). The largest latency comes from
+``corner_all_queues``, where 32,768 descriptors wait behind a held dequeue
+stream.
 
 Rows marked (1) were measured at commit faf123b with
 ``make build/results/top_rate_same_path_full_s1.result`` and
@@ -848,9 +880,15 @@ the path of the pop before it when the tree monitor (``jf_tree_mon``) reports
 that both refilled from the same node of the first RAM level, level 3. A pop
 whose refill ends in the flip-flop levels follows no path. Both tests fail
 when fewer than 9 in 10 pops of the measured window follow the path, or when
-the rate is below 0.995, and print the share as a ``same_path_share``
-``METRIC`` line. Rows marked (2) were measured at commit 01e24f3 by the tree
-testbench (``make build/results/tree_full.result``), section 4.7.2.
+a cycle of the window has no pop, and print the share as a
+``same_path_share`` ``METRIC`` line. At commit faf123b they failed only below
+0.995 pops per cycle. Rows marked (2) were measured at commit 01e24f3 by the
+tree testbench (``make build/results/tree_full.result``), section 4.7.2.
+
+The ``sp_priority_inversions`` line of ``fidelity_sp`` also gives the pops
+that had an entry of another class visible (``pops_with_other_classes``).
+That count was added after commit 10e45e2, and on the current tests it is
+883 of the 1,000 pops.
 
 The EDF figures were measured by ``fidelity_edf`` at commit 73503fb, run
 alone through its result target of ``make test``, and are explained in
