@@ -130,11 +130,15 @@ full size, so this path too is timed before placement only.
    deepest forwarding is not verified                    level 5 to level 2 occur tens of
                                                          thousands of times.
 2  The same-path stream of the tree testbench   moderate The stream fails when fewer than 9 in 10   tree_full, rate_same_path,
-   reports an op rate of 1.0 without                     pops meet their push in a forwarding       sr5_sp_subtree_rate
-   confirming that it reached the pattern,               chain. The top-level tests fail when
-   and the tree is ready in every cycle, so              fewer than 9 in 10 pops refill from the
-   the figure cannot fail                                level-3 node of the pop before, or below
-                                                         0.995 pops per cycle.
+   reported an op rate of 1.0 without                    pops meet their push in a forwarding       sr5_sp_subtree_rate
+   confirming that it reached the pattern,               chain or the pairs take less than one op
+   and the tree was ready in every cycle, so             per cycle, and the testbench fails when
+   the figure could not fail                             ``tree_op_ready`` is not low in the first
+                                                         cycle after a reset and high after it.
+                                                         The top-level tests fail when fewer than
+                                                         9 in 10 pops refill from the level-3 node
+                                                         of the pop before, or on a cycle of the
+                                                         window without a pop.
 3  The forwarding path from a level-5 or        serious  None yet. The full tree has not been       open
    level-6 macro to the level-2 node register            placed. If it fails after placement, the
    holds 276 ps of slack before placement                forwarded level-3 head is registered.

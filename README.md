@@ -89,7 +89,7 @@ with the make target that measured it and the commit of the run.
 | --- | --- | --- | --- | --- |
 | pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window | `make test` | d413f51 |
 | pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000, no two pops more than 1 cycle apart | `make test` | d413f51 |
-| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 and 1.000 (each test fails below 0.995) | `make test` | faf123b |
+| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 and 1.000 (the tests of that commit failed below 0.995, the current ones on any cycle of the window without a pop) | `make test` | faf123b |
 | share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600) | `make test` | faf123b |
 | tree head-forwarding chains of depth 1, 2, 3 and 4 in the tree testbench | each reached | 46,040, 34,751, 70,985 and 83,136 | `make test` | 01e24f3 |
 | lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles, never more than 2 apart | `make test` | d413f51 |
