@@ -1036,9 +1036,9 @@ static void near_full_stream(TreeBench &bench, uint64_t seed, int cycles) {
   report(bench, "near_full", seed, start);
 }
 
-// Every op meets the entry inserted one cycle before it: a push or replace
-// of a new minimum or of a key next to it, then a pop or replace that must
-// skip it. Occupancy steps through the flop-level and RAM-level boundaries.
+// Ops that follow an insert by one cycle: a push or replace of a new
+// minimum or of a key next to it, then a pop or replace that must skip it.
+// Occupancy steps through the flop-level and RAM-level boundaries.
 static void young_stream(TreeBench &bench, uint64_t seed, bool sp_mode, int cycles) {
   const char *name = sp_mode ? "sp_young" : "young";
   bench.start(name, seed, sp_mode);
