@@ -2,8 +2,11 @@
 # rules.mk : gate-level runs of the small-build netlist
 # ============================================================================
 
-# Outside continuous integration, so nothing here is added to TESTS
-GLS_DIR       := $(BUILD)/gls
+# Outside continuous integration, so nothing here is added to TESTS.
+# SYNTH_FLATTEN takes the values of make synth, and each netlist has its own
+# folder (units maps every unit flattened, as make pnr does).
+SYNTH_FLATTEN ?= none
+GLS_DIR       := $(BUILD)/gls$(if $(filter-out none,$(SYNTH_FLATTEN)),_$(SYNTH_FLATTEN))
 GLS_NETLIST   := $(GLS_DIR)/synth/$(TOP).v
 GLS_CELL_DIR  := $(PLATFORM_DIR)/verilog/stdcell
 GLS_CELLS     := $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
@@ -64,8 +67,8 @@ gls-netlist: $(GLS_NETLIST)
 # The flow of make synth, given the small file list and both defines
 $(GLS_NETLIST): $(RTL_SOURCES) syn/synth.tcl
 	@mkdir -p $(@D)
-	@echo "gls: yosys on the small build, log in $(@D)/synth.log"
-	@TMPDIR=/tmp TERM=xterm TOP=$(TOP) RTL_F=$(RTL_F_SMALL) \
+	@echo "gls: yosys on the small build, flatten $(SYNTH_FLATTEN), log in $(@D)/synth.log"
+	@TMPDIR=/tmp TERM=xterm TOP=$(TOP) RTL_F=$(RTL_F_SMALL) FLATTEN=$(SYNTH_FLATTEN) \
 	  DEFINES="$(SMALL_DEFINE) $(MACRO_DEFINE)" MACRO_LIBS="$(MACRO_LIBS)" FLOW_HOME=$(FLOW_HOME) \
 	  PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(@D) \
 	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth.tcl > /dev/null 2>&1 \
