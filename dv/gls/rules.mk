@@ -32,10 +32,13 @@ GLS_CPP       := $(wildcard dv/model/*.cpp dv/top/*.cpp)
 GLS_HEADERS   := $(wildcard dv/model/*.h dv/top/*.h)
 
 # The generated model of the netlist is several times the size of the RTL's,
-# and gcc at -O2 takes more than half an hour on it, so it is built at -O1
+# and gcc at -O2 takes more than half an hour on it, so it is built at -O1.
+# A bind port tied to a signal that the netlist lacks would otherwise become
+# an undriven implicit net without a message, so IMPLICIT is an error.
 GLS_VFLAGS    := --cc --exe --build --assert -j $(VERILATOR_JOBS) --output-groups 8 \
                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-                 -Wno-SPECIFYIGN --top-module $(TOP) -o Vjf_top +incdir+rtl/include \
+                 -Wno-SPECIFYIGN -Wwarn-IMPLICIT -Werror-IMPLICIT \
+                 --top-module $(TOP) -o Vjf_top +incdir+rtl/include \
                  +define+$(SMALL_DEFINE) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
                  -MAKEFLAGS OPT_GLOBAL=-O1 \
                  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -D$(SMALL_DEFINE)"
