@@ -32,10 +32,11 @@ pnr         The OpenROAD flow on one unit (``PNR_TOP=<module>``) of the
             that every net is routed, that the router reports no DRC
             violation and that setup and hold slack are 0 or more at both
             corners (section 13). Not part of continuous integration.
-gls         Synthesis of the small build onto ASAP7 cells, two top-level
-            tests of that netlist against the reference model in Verilator,
-            and a reset of the netlist from unknown state in Icarus
-            (section 12). Not part of continuous integration.
+gls         Synthesis of the small build onto ASAP7 cells, with hierarchy
+            kept or with every unit flattened (``SYNTH_FLATTEN=units``), two
+            top-level tests of that netlist against the reference model in
+            Verilator, and a reset of the netlist from unknown state in
+            Icarus (section 12). Not part of continuous integration.
 =========== ===================================================================
 
 ``JOBS`` sets how many tests are built and run at once (2 by default, the
@@ -1422,9 +1423,17 @@ the slow corner. The netlist is written to ``build/gls/synth/jf_pifo_top.v``
 and made again when a source under ``rtl/`` changes. Every array of the small
 build is below the macro size, so the netlist holds standard cells only. The
 macro models of ``rtl/lib/asap7`` are compiled in for any macro that a tiled
-array brings in. Note that ``make pnr`` synthesizes through the OpenROAD
-flow, which flattens the design, so the netlist simulated here has the same
-sources and cells but not the same cross-boundary optimization.
+array brings in.
+
+``SYNTH_FLATTEN`` selects the mapping, with the values of ``make synth``. The
+default (``none``) keeps every module. With ``SYNTH_FLATTEN=units`` each unit
+is flattened into one module and the unit boundaries are kept, which is how
+the layout flow maps the one unit that it lays out. ``SYNTH_FLATTEN=tree`` is
+accepted too but has not been run. Each mapping has its own folder
+(``build/gls/`` and ``build/gls_units/``), so the netlists, builds and
+results of the two never mix. Note that ``make pnr`` synthesizes through the
+OpenROAD flow's own script, so even the flattened netlist has the same
+sources, cells and flattening as the layout but not its exact gates.
 
 The cell models come from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and
 are used where they lie. Icarus reads ``*RVT*.v`` and ``empty.v``. Verilator
@@ -1438,7 +1447,7 @@ AXI4-Lite ready after reset, while the same netlist passed in Icarus.
 
 The target fails when any step fails. ``GLS_TESTS`` and ``GLS_SEED`` select
 other tests, ``GLS_JOBS`` runs the steps in parallel, and the results and logs
-are written to ``build/gls/results/``.
+are written to the ``results/`` folder of the mapping.
 
 12.1 Top-level tests on the netlist
 -----------------------------------
@@ -1451,32 +1460,57 @@ the seed. The generated C++ of the netlist is compiled at ``-O1``, because at
 simulated with two-state values in Verilator, so unknown values are checked
 by the Icarus step of section 12.2 only.
 
-Synthesis keeps the module hierarchy and the ports of every unit, but it names
-each module after its instance (``jf_tree$jf_pifo_top.u_tree``), so
+Both mappings keep the ports of every unit, and both name each unit module
+after its instance (``jf_tree$jf_pifo_top.u_tree``), so
 ``dv/gls/jf_gls_bind.sv`` binds the monitors to the netlist modules under
-those names. A bind whose module is missing is dropped by Verilator without a
-message, so the build fails unless every bound instance is found in the
-model. The refill path that the tree monitor reports for the same-path
-figures is internal to ``jf_tree``, so the netlist bind ties it off and those
-figures are not measured on the netlist. The checks that run on the netlist
-are listed below.
+those names in either netlist. A bind whose module is missing is dropped by
+Verilator without a message, so the build fails unless every bound instance
+is found in the model. A bind port that names a signal missing from the
+netlist would become an undriven implicit net, also without a message, so
+the build fails on Verilator's IMPLICIT warning as well. The refill path that
+the tree monitor reports for the same-path figures is internal to
+``jf_tree``, so the netlist bind ties it off and those figures are not
+measured on the netlist. The checks that run on either netlist are listed
+below.
 
-================================ ======== =====================================
-Check                            Runs     Reason
-================================ ======== =====================================
-harness and model checks of      yes      the tree operation and per-queue
-section 2.3                               commit monitors read ports of
-                                          ``jf_tree`` and ``jf_qm``, which the
-                                          netlist keeps
-assertions of the two monitors   yes      they read the same ports
-``jf_regs_chk``                  yes      reads ports of ``jf_regs`` only
-``jf_tree_chk``,                 no       read registers, nets and generate
-``jf_tree_inv_chk``,                      blocks inside the units, which
-``jf_aft_chk``, ``jf_deq_chk``,           synthesis renames, merges or removes
-``jf_qm_chk``, ``jf_rank_chk``,
-``jf_reclaim_chk``,
-``jf_pifo_inv_chk``
-================================ ======== =====================================
+=========================== ==== ==========================================
+Check                       Runs Reason
+=========================== ==== ==========================================
+harness and model checks of yes  the tree operation and per-queue commit
+section 2.3                      monitors read ports of ``jf_tree`` and
+                                 ``jf_qm``, which both netlists keep
+assertions of the two       yes  they read the same ports
+monitors
+``jf_regs_chk``             yes  reads ports of ``jf_regs`` only
+``jf_tree_chk``             no   reads the node registers of the
+                                 flip-flop levels and the stage registers
+                                 of the RAM levels inside ``jf_tree``
+``jf_tree_inv_chk``         no   reads the same registers
+``jf_qm_chk``               no   reads the free list, the pipeline slots
+                                 and the response FIFO inside ``jf_qm``
+``jf_aft_chk``              no   reads the push FIFO and candidate
+                                 registers inside ``jf_aft``, and
+                                 instantiates the RTL ``jf_rank_clamp``,
+                                 which neither netlist holds as a module
+``jf_deq_chk``              no   reads the FIFO read strobe inside
+                                 ``jf_deq``, and with units flattened also
+                                 its pop register and FIFO level
+``jf_rank_chk``             no   reads the stage-4 valid (``valid_e4``)
+                                 inside ``jf_rank``
+``jf_reclaim_chk``          no   reads the walker and record registers
+                                 inside ``jf_reclaim``
+``jf_pifo_inv_chk``         no   finds the nets between the units in the
+                                 top module, but also reads the push FIFO
+                                 of ``jf_aft`` and the flip-flop levels of
+                                 ``jf_tree``
+=========================== ==== ==========================================
+
+Each checker marked no was tried by hand against both netlists at commit
+6b7de11, in a Verilator lint run with its bind renamed to the netlist module
+and IMPLICIT warnings on. Every one failed on the signals given in the
+table, either as a missing name or as an implicit net. The three that run
+passed the same lint with no IMPLICIT warning. These lint runs are not part
+of the target.
 
 The invariants of the requirements are therefore checked on the netlist only
 as far as the model sees them from the ports and monitors (one live entry per
@@ -1505,31 +1539,48 @@ because they may stay unknown while their valid is low.
 12.3 Results
 ------------
 
-The results below were measured with ``make gls`` on the RTL of commit
-edcc3a5, from an empty build directory on a shared 8-core machine. Synthesis
-gave 86,101 cells (4,194 flip-flops with asynchronous reset and 9,981
-without) and 12,056 um2 of cell area. The whole target took 9 minutes 14
-seconds: 3 minutes 38 seconds for synthesis, 4 minutes 28 seconds for the
-Verilator build on two cores, 42 seconds for the two tests, and 26 seconds
-for the Icarus build and run. The same tests had passed on the RTL of commit
-a486e8b (85,713 cells). At commit 09c9d17 the netlist has 92,094 cells, and
-the target passed again in 11 minutes on the loaded machine, with the counts
-of cycles, resets and pops of the table below and with the model's check of
-the push and pop turns.
+Both mappings were run at commit 6b7de11, each from an empty build directory
+and one after the other, on the shared 8-core machine while two layout runs
+of four threads each were using it. The table below gives each netlist and
+the time of each step of the target.
 
-========================== ======== ========================================= ====== ========
-Step                       Seed     Run                                       Result Run time
-========================== ======== ========================================= ====== ========
-``reset_mid_traffic``      1        3,876 cycles, 9 resets, 2,215 pops        pass   1 s
-``rand_mix``               1        325,234 cycles, 74 resets, 86,065 pops,   pass   41 s
-                                    148 policy changes
-reset from unknown state   none     ready outputs rise 10 cycles after        pass   15 s
+============================= ============= ================================
+Figure                        ``make gls``  ``make gls SYNTH_FLATTEN=units``
+============================= ============= ================================
+cells                         92,094        86,432
+flip-flops with async reset   4,194         4,178
+flip-flops without reset      9,981         8,869
+cell area                     12,578 um2    11,585 um2
+synthesis                     3 min 56 s    4 min 56 s
+Verilator build, two cores    5 min 46 s    4 min 35 s
+``reset_mid_traffic``         0 s           0 s
+``rand_mix``                  49 s          43 s
+Icarus build and run          33 s          26 s
+whole target                  11 min 7 s    10 min 39 s
+============================= ============= ================================
+
+Every step passed on both netlists, and the two printed the same INFO, METRIC
+and COVER lines for each test. The counts are given below.
+
+========================== ======== =========================================
+Step                       Seed     Run
+========================== ======== =========================================
+``reset_mid_traffic``      1        3,876 cycles, 9 resets, 2,215 pops,
+                                    185 rollbacks
+``rand_mix``               1        325,234 cycles, 74 resets, 86,065 pops,
+                                    6,666 rollbacks, 148 policy changes
+reset from unknown state   none     ready outputs rise 10 cycles after
                                     reset, 82 cycles checked, STATUS read
-========================== ======== ========================================= ====== ========
+========================== ======== =========================================
 
-The RTL build of the same two tests and seeds printed the same counts of
-cycles, resets, pops, rollbacks and every cover point as the netlist, on both
-commits. This comparison was made by hand and is not part of the target.
+At commit 7bed2eb, which adds the IMPLICIT check, the Verilator and Icarus
+steps were run again on the same two netlists and passed with the same
+counts (6 min 17 s and 6 min 28 s for the flattened and the
+hierarchy-kept netlist). The RTL build of the same tests and seeds, run at
+the same commit, printed the same lines as both netlists. This comparison
+was made by hand and is not part of the target. Earlier runs of the
+hierarchy-kept netlist passed on commits a486e8b (85,713 cells), edcc3a5
+(86,101 cells) and 09c9d17 (92,094 cells).
 
 Two gates were changed by hand in copies of the netlist of commit a486e8b, to
 see that the runs can fail. An XOR2 made XNOR2 in a key comparator of the root node failed
@@ -1537,9 +1588,13 @@ see that the runs can fail. An XOR2 made XNOR2 in a key comparator of the root n
 within 10 minutes. An AND2 made OR2 elsewhere in ``jf_tree`` passed both
 tests, so the two tests do not reach every gate of the netlist.
 
-Both simulators run the cells with zero delay. The netlist that ``make pnr``
-places and routes, flattened and with its buffers and clock tree, has not
-been simulated.
+In a copy of the flattened netlist of commit 6b7de11, an XOR2 that takes
+bit 13 of the push key in ``jf_tree`` was made XNOR2 by hand.
+``reset_mid_traffic`` passed, and ``rand_mix`` failed with a pop-order
+error at cycle 12,768 and then timed out waiting for the drain before a
+policy change. Both simulators run the cells with zero delay. The netlists that ``make pnr``
+places and routes, with their buffers and clock tree, have not been
+simulated.
 
 13 Layout
 =========

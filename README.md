@@ -76,7 +76,8 @@ config and one SDC) run outside CI. `make pnr_check` repeats the sign-off
 checks alone on the layout that `make pnr` left. Also outside CI are
 `make fidelity-sweep` (the EDF fidelity test on generated workloads of other
 seeds and loads) and `make gls` (top-level tests and a reset from unknown
-state on the synthesized netlist of the reduced-size build).
+state on the synthesized netlist of the reduced-size build, with hierarchy
+kept or, with `SYNTH_FLATTEN=units`, with every unit flattened).
 
 ## Measured results
 
@@ -103,8 +104,9 @@ with the make target that measured it.
 | bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 28 of 28 passed in one run, 27 min 0 s with `JOBS=2` beside a place-and-route run, longest job 284 s | `make formal` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` |
-| synthesized netlist of the reduced-size build (92,094 cells at commit 09c9d17): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 11 minutes for the whole target from an empty build directory | `make gls` |
-| same netlist from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown | `make gls` |
+| synthesized netlist of the reduced-size build, hierarchy kept (92,094 cells at commit 6b7de11): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 11 min 7 s for the whole target from an empty build directory | `make gls` |
+| same build with every unit flattened (86,432 cells at commit 6b7de11), same tests | pass | pass, 10 min 39 s for the whole target from an empty build directory | `make gls SYNTH_FLATTEN=units` |
+| both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` |
 
 ## Layout
 
@@ -191,12 +193,22 @@ listed below (slack in ps).
   (`drt::check_drc`) lists 63 spacing and end-of-line violations on M2 and
   M3, where the router's report lists none. The cause has not been found, and
   `make pnr` does not run that checker (verification document, section 13).
-- Gate-level simulation (`make gls`) covers the synthesized netlist of the
-  reduced-size build with hierarchy kept, at zero delay, not the flattened
-  netlist that `make pnr` lays out. Only two top-level tests run on it, and of
-  the bound checkers only the register port checker and the two monitors,
-  because the others read signals inside the units that synthesis renames or
-  removes.
+- Gate-level simulation covers the reduced-size build mapped with hierarchy
+  kept (`make gls`) and with every unit flattened as the layout flow maps it
+  (`make gls SYNTH_FLATTEN=units`), at zero delay. Both passed at commit
+  7bed2eb. The placed and routed netlists of `make pnr`, with their buffers
+  and clock tree, have not been simulated, and only two top-level tests run.
+  On either netlist only the register port checker (`jf_regs_chk`) and the
+  two monitors (`jf_tree_mon`, `jf_qm_mon`) bind, because they read unit
+  ports alone. The other checkers read signals inside the units that
+  synthesis renames, merges or removes, so they cannot bind: `jf_tree_chk`
+  and `jf_tree_inv_chk` (node and stage registers of the tree levels),
+  `jf_qm_chk` (free list, pipeline slots and response FIFO), `jf_aft_chk`
+  (push FIFO and candidate registers), `jf_deq_chk` (its FIFO read
+  strobe), `jf_rank_chk` (the stage-4 valid), `jf_reclaim_chk` (walker and
+  record registers) and `jf_pifo_inv_chk` (the push FIFO of jf_aft and the
+  flip-flop levels of jf_tree). Heap order and the subtree counters are
+  therefore not checked on a netlist (verification document, section 12.1).
 - Formal proofs are bounded and run at small sizes. The tree with two RAM
   levels is proved to depth 22 from one preloaded state, with five free
   operations. That bound reaches the forwarding from level 3 to level 2 and
