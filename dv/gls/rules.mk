@@ -2,8 +2,11 @@
 # rules.mk : gate-level runs of the small-build netlist
 # ============================================================================
 
-# Outside continuous integration, so nothing here is added to TESTS
-GLS_DIR       := $(BUILD)/gls
+# Outside continuous integration, so nothing here is added to TESTS.
+# SYNTH_FLATTEN takes the values of make synth, and each netlist has its own
+# folder (units maps every unit flattened, as make pnr does).
+SYNTH_FLATTEN ?= none
+GLS_DIR       := $(BUILD)/gls$(if $(filter-out none,$(SYNTH_FLATTEN)),_$(SYNTH_FLATTEN))
 GLS_NETLIST   := $(GLS_DIR)/synth/$(TOP).v
 GLS_CELL_DIR  := $(PLATFORM_DIR)/verilog/stdcell
 GLS_CELLS     := $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
@@ -29,10 +32,13 @@ GLS_CPP       := $(wildcard dv/model/*.cpp dv/top/*.cpp)
 GLS_HEADERS   := $(wildcard dv/model/*.h dv/top/*.h)
 
 # The generated model of the netlist is several times the size of the RTL's,
-# and gcc at -O2 takes more than half an hour on it, so it is built at -O1
+# and gcc at -O2 takes more than half an hour on it, so it is built at -O1.
+# A bind port tied to a signal that the netlist lacks would otherwise become
+# an undriven implicit net without a message, so IMPLICIT is an error.
 GLS_VFLAGS    := --cc --exe --build --assert -j $(VERILATOR_JOBS) --output-groups 8 \
                  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-                 -Wno-SPECIFYIGN --top-module $(TOP) -o Vjf_top +incdir+rtl/include \
+                 -Wno-SPECIFYIGN -Wwarn-IMPLICIT -Werror-IMPLICIT \
+                 --top-module $(TOP) -o Vjf_top +incdir+rtl/include \
                  +define+$(SMALL_DEFINE) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
                  -MAKEFLAGS OPT_GLOBAL=-O1 \
                  -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top -D$(SMALL_DEFINE)"
@@ -64,8 +70,8 @@ gls-netlist: $(GLS_NETLIST)
 # The flow of make synth, given the small file list and both defines
 $(GLS_NETLIST): $(RTL_SOURCES) syn/synth.tcl
 	@mkdir -p $(@D)
-	@echo "gls: yosys on the small build, log in $(@D)/synth.log"
-	@TMPDIR=/tmp TERM=xterm TOP=$(TOP) RTL_F=$(RTL_F_SMALL) \
+	@echo "gls: yosys on the small build, flatten $(SYNTH_FLATTEN), log in $(@D)/synth.log"
+	@TMPDIR=/tmp TERM=xterm TOP=$(TOP) RTL_F=$(RTL_F_SMALL) FLATTEN=$(SYNTH_FLATTEN) \
 	  DEFINES="$(SMALL_DEFINE) $(MACRO_DEFINE)" MACRO_LIBS="$(MACRO_LIBS)" FLOW_HOME=$(FLOW_HOME) \
 	  PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(@D) \
 	  $(YOSYS) -q -l $(@D)/synth.log -c syn/synth.tcl > /dev/null 2>&1 \
