@@ -86,7 +86,6 @@ kept or, with `SYNTH_FLATTEN=units`, with every unit flattened).
 The table below gives the figures against the requirements' targets, each
 with the make target that measured it and the commit of the run.
 
-<<<<<<< HEAD
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
 | pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window | `make test` | d413f51 |
@@ -107,33 +106,9 @@ with the make target that measured it and the commit of the run.
 | bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 28 of 28 passed in one run, 27 min 0 s with `JOBS=2` beside a place-and-route run, longest job 284 s | `make formal` | d636c25 |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` | 5883d5f |
 | cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` | 5883d5f |
-| synthesized netlist of the reduced-size build (92,094 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 11 minutes for the whole target from an empty build directory | `make gls` | 09c9d17 |
-| same netlist from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown | `make gls` | 09c9d17 |
-=======
-| Figure | Target | Measured | Make target |
-| --- | --- | --- | --- |
-| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window | `make test` |
-| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000, no two pops more than 1 cycle apart | `make test` |
-| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 (0.995 over the window) | 1.000 and 1.000 | `make test` |
-| share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600) | `make test` |
-| tree head-forwarding chains of depth 1, 2, 3 and 4 in the tree testbench | each reached | 46,040, 34,751, 70,985 and 83,136 | `make test` |
-| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles, never more than 2 apart | `make test` |
-| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` |
-| enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` |
-| largest enqueue-to-dequeue latency over all top-level tests | printed | 34,374 cycles (held dequeue stream) | `make test` |
-| every pop takes the minimum visible key | every pop | every pop checked, no error | `make test` |
-| SP priority inversions, 10 queues and 1,000 packets | 0 | 0 | `make test` |
-| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` |
-| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` |
-| RTL line and branch coverage | 90 % | 100 % after listed exclusions (92.3 % and 94.2 % with only the macro models left out) | `make coverage`, `COV_EXCLUSIONS=files` |
-| one-line mutants killed | 30, at most 2 waived | 30 killed, 1 waived, of 31 live rows | `make mutants` |
-| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 28 of 28 passed in one run, 27 min 0 s with `JOBS=2` beside a place-and-route run, longest job 284 s | `make formal` |
-| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` |
-| cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` |
-| synthesized netlist of the reduced-size build, hierarchy kept (92,094 cells at commit 6b7de11): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 11 min 7 s for the whole target from an empty build directory | `make gls` |
-| same build with every unit flattened (86,432 cells at commit 6b7de11), same tests | pass | pass, 10 min 39 s for the whole target from an empty build directory | `make gls SYNTH_FLATTEN=units` |
-| both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` |
->>>>>>> glsflat
+| synthesized netlist of the reduced-size build, hierarchy kept (92,094 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 11 min 7 s for the whole target from an empty build directory | `make gls` | 6b7de11 |
+| same build with every unit flattened (86,432 cells), same tests | pass | pass, 10 min 39 s for the whole target from an empty build directory | `make gls SYNTH_FLATTEN=units` | 6b7de11 |
+| both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` | 6b7de11 |
 
 ## Layout
 
@@ -218,24 +193,12 @@ listed below (slack in ps).
   not been run. jf_qm and jf_tree are too large for a full-size layout on
   this machine. At the
   reduced size jf_qm passed on an earlier commit only.
-<<<<<<< HEAD
 - The router's report is the only DRC of `make pnr`. The stand-alone checker
   of the router (`drt::check_drc`) is left out because it reports false
   violations. On the routed jf_regs, jf_deq (full size) and jf_tree layouts
   it lists 49, 55 and 84 spacing and end-of-line markers, each at the edge of
   the wiring window that it loads around a tile, where it sees the vias on a
   wire but not the wire (verification document, section 13).
-- Gate-level simulation (`make gls`) covers the synthesized netlist of the
-  reduced-size build with hierarchy kept, at zero delay, not the flattened
-  netlist that `make pnr` lays out. Only two top-level tests run on it, and of
-  the bound checkers only the register port checker and the two monitors,
-  because the others read signals inside the units that synthesis renames or
-  removes.
-=======
-- Run alone on the final jf_regs layout, the router's own DRC checker
-  (`drt::check_drc`) lists 63 spacing and end-of-line violations on M2 and
-  M3, where the router's report lists none. The cause has not been found, and
-  `make pnr` does not run that checker (verification document, section 13).
 - Gate-level simulation covers the reduced-size build mapped with hierarchy
   kept (`make gls`) and with every unit flattened as the layout flow maps it
   (`make gls SYNTH_FLATTEN=units`), at zero delay. Both passed at commit
@@ -252,7 +215,6 @@ listed below (slack in ps).
   record registers) and `jf_pifo_inv_chk` (the push FIFO of jf_aft and the
   flip-flop levels of jf_tree). Heap order and the subtree counters are
   therefore not checked on a netlist (verification document, section 12.1).
->>>>>>> glsflat
 - Formal proofs are bounded and run at small sizes. The tree with two RAM
   levels is proved to depth 22 from one preloaded state, with five free
   operations. That bound reaches the forwarding from level 3 to level 2 and
