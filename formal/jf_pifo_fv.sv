@@ -6,12 +6,11 @@ module jf_pifo_fv #(
     parameter int PRELOAD = 0
 ) (
     input logic        clk,
-    input logic        rst_n,
-    input logic        enq_valid,
-    input logic [63:0] enq_data,
-    input logic        rsp_ready,
-    input logic        deq_ready,
-    input logic        credit_valid,
+    input logic        free_enq_valid,
+    input logic [63:0] free_enq_data,
+    input logic        free_rsp_ready,
+    input logic        free_deq_ready,
+    input logic        free_credit_valid,
     input logic [ 7:0] credit_count
 );
 
@@ -41,10 +40,73 @@ module jf_pifo_fv #(
 `endif
 
   // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  // The enqueue stream holds a beat until it is taken. Beats name one of the
+  // eight queues or a bad queue, with short lengths, handle zero and any
+  // host rank. With PRELOAD above zero the first beats are fixed and every
+  // stream is ready until they are taken, so the free traffic that follows
+  // meets queues that are already backlogged.
+  logic        init = 1'b1;
+  logic        enq_ready;
+  logic        held_beat;
+  logic [63:0] held_data;
+  logic [ 3:0] beats;
+  logic [63:0] free_beat;
+
+  wire [63:0] preload_beat = {
+    4'd0, 16'(beats * 4'd5), 16'd0, 6'd0, 8'(64 + 64 * (beats % 3)), 10'd0, 1'b0, beats[2:0]
+  };
+
+  // Reset, fixed beats, held beats and fixed fields are driven, not only
+  // assumed. Each driven value is the one that the assumptions below force,
+  // so the traces are the same, but the unrolled model folds to constants
+  // where it carried constraints, and the bounded jobs run several times
+  // faster.
+  always_comb begin
+    free_beat = free_enq_data;
+    free_beat[JF_ENQ_QUEUE_LSB+4+:10] = '0;
+    free_beat[JF_ENQ_LEN_LSB+8+:6] = '0;
+    free_beat[JF_ENQ_HANDLE_LSB+:JF_HANDLE_W] = '0;
+    free_beat[JF_ENQ_RSVD_LSB+:JF_ENQ_RSVD_W] = '0;
+  end
+
+  wire        rst_n = !init;
+  wire        preloading = beats < 4'(PRELOAD);
+  wire        enq_valid = preloading || held_beat || free_enq_valid;
+  wire [63:0] enq_data = preloading ? preload_beat : held_beat ? held_data : free_beat;
+  wire        rsp_ready = preloading || free_rsp_ready;
+  wire        deq_ready = preloading || free_deq_ready;
+  wire        credit_valid = !preloading && free_credit_valid;
+
+  always @(posedge clk) begin
+    init      <= 1'b0;
+    held_beat <= enq_valid && !enq_ready;
+    held_data <= enq_data;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) beats <= '0;
+    else if (enq_valid && enq_ready && beats < 4'(PRELOAD)) beats <= beats + 4'd1;
+  end
+
+  always @(*) begin
+    if (preloading) begin
+      assume (enq_valid && enq_data == preload_beat);
+      assume (rsp_ready && deq_ready && !credit_valid);
+    end
+    if (held_beat) assume (enq_valid && enq_data == held_data);
+    assume (enq_data[JF_ENQ_QUEUE_LSB+4+:10] == 10'd0);
+    assume (enq_data[JF_ENQ_LEN_LSB+8+:6] == 6'd0);
+    assume (enq_data[JF_ENQ_HANDLE_LSB+:JF_HANDLE_W] == 16'd0);
+    assume (enq_data[JF_ENQ_RSVD_LSB+:JF_ENQ_RSVD_W] == 4'd0);
+  end
+
+  // ==========================================================================
   // Design under test
   // ==========================================================================
 
-  logic        enq_ready;
   logic        rsp_valid;
   logic [39:0] rsp_data;
   logic        deq_valid;
@@ -94,52 +156,6 @@ module jf_pifo_fv #(
       .s_axil_rdata    (rdata),
       .s_axil_rresp    (rresp)
   );
-
-  // ==========================================================================
-  // Environment
-  // ==========================================================================
-
-  // The enqueue stream holds a beat until it is taken. Beats name one of the
-  // eight queues or a bad queue, with short lengths, handle zero and any
-  // host rank.
-  logic        init = 1'b1;
-  logic        held_beat;
-  logic [63:0] held_data;
-
-  always @(posedge clk) begin
-    init      <= 1'b0;
-    held_beat <= enq_valid && !enq_ready;
-    held_data <= enq_data;
-  end
-
-  // With PRELOAD above zero the first beats are fixed and every stream is
-  // ready until they are taken, so the free traffic that follows meets queues
-  // that are already backlogged.
-  logic [3:0] beats;
-
-  always @(posedge clk) begin
-    if (!rst_n) beats <= '0;
-    else if (enq_valid && enq_ready && beats < 4'(PRELOAD)) beats <= beats + 4'd1;
-  end
-
-  wire [63:0] preload_beat = {
-    4'd0, 16'(beats * 4'd5), 16'd0, 6'd0, 8'(64 + 64 * (beats % 3)), 10'd0, 1'b0, beats[2:0]
-  };
-
-  always @(*) begin
-    if (init)
-      assume (!rst_n);
-      else assume (rst_n);
-    if (beats < 4'(PRELOAD)) begin
-      assume (enq_valid && enq_data == preload_beat);
-      assume (rsp_ready && deq_ready && !credit_valid);
-    end
-    if (held_beat) assume (enq_valid && enq_data == held_data);
-    assume (enq_data[JF_ENQ_QUEUE_LSB+4+:10] == 10'd0);
-    assume (enq_data[JF_ENQ_LEN_LSB+8+:6] == 6'd0);
-    assume (enq_data[JF_ENQ_HANDLE_LSB+:JF_HANDLE_W] == 16'd0);
-    assume (enq_data[JF_ENQ_RSVD_LSB+:JF_ENQ_RSVD_W] == 4'd0);
-  end
 
   // ==========================================================================
   // Entry accounting
