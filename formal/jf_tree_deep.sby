@@ -5,10 +5,12 @@
 [tasks]
 host_outputs
 host_order
-host_nodes
+host_ff_nodes
+host_ram_nodes
 sp_outputs
 sp_order
-sp_nodes
+sp_ff_nodes
+sp_ram_nodes
 
 [options]
 mode bmc
@@ -21,10 +23,12 @@ abc bmc3
 [script]
 host_outputs: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_OUTPUTS -I . -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
 host_order: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_ORDER -I . -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
-host_nodes: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_NODES -I . -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
+host_ff_nodes: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_FF_NODES -I . -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
+host_ram_nodes: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_RAM_NODES -I . -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
 sp_outputs: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_OUTPUTS -I . -G SP_MODE=1 -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
 sp_order: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_ORDER -I . -G SP_MODE=1 -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
-sp_nodes: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_NODES -I . -G SP_MODE=1 -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
+sp_ff_nodes: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_FF_NODES -I . -G SP_MODE=1 -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
+sp_ram_nodes: read_slang -D JF_CFG_SMALL -D JF_CFG_SMALL_DEEP -D JF_FV_RAM_NODES -I . -G SP_MODE=1 -G PRELOAD=15 -G LAST_LOW=1 --top jf_tree_fv jf_tree_fv.sv jf_tree_fv_shape.sv -f rtl_files.f
 prep -top jf_tree_fv
 async2sync
 flatten

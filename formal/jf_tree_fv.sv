@@ -24,15 +24,25 @@ module jf_tree_fv #(
   `include "jf_tree_fv_geometry.svh"
 
   // Property groups. A job that defines one group macro checks that group
-  // alone, and a job that defines none checks them all.
+  // alone, and a job that defines none checks them all. The node group
+  // splits into its flip-flop and RAM halves.
 `ifndef JF_FV_OUTPUTS
 `ifndef JF_FV_ORDER
 `ifndef JF_FV_NODES
+`ifndef JF_FV_FF_NODES
+`ifndef JF_FV_RAM_NODES
 `define JF_FV_OUTPUTS
 `define JF_FV_ORDER
 `define JF_FV_NODES
 `endif
 `endif
+`endif
+`endif
+`endif
+
+`ifdef JF_FV_NODES
+`define JF_FV_FF_NODES
+`define JF_FV_RAM_NODES
 `endif
 
   // verilog_format: off
@@ -391,7 +401,7 @@ module jf_tree_fv #(
     end
   end
 
-`ifdef JF_FV_NODES
+`ifdef JF_FV_FF_NODES
   ff_nodes_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) ff_sorted);
   ff_tags_distinct :
@@ -402,6 +412,9 @@ module jf_tree_fv #(
   assert property (@(posedge clk) disable iff (!rst_n) ff_heap);
   tree_count_matches_root :
   assert property (@(posedge clk) disable iff (!rst_n) count == 16'(root_total));
+`endif
+
+`ifdef JF_FV_RAM_NODES
   ram_nodes_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) ram_sorted);
   ram_tags_distinct :

@@ -15,8 +15,8 @@ FORMAL_INC  := rtl/include/jf_params.vh rtl/include/jf_defs.vh
 # no job comes near the time limit when the machine carries other load.
 # Longest jobs first (times of one make formal run), so that the short ones
 # fill in behind them
-FORMAL_JOBS := pifo_preload_window pifo_window pifo_queues tree_deep_sp_nodes \
-               pifo_preload_heap tree_deep_host_nodes pifo_preload_queues \
+FORMAL_JOBS := pifo_preload_window pifo_window pifo_queues tree_deep_sp_ram_nodes tree_deep_sp_ff_nodes \
+               pifo_preload_heap tree_deep_host_ram_nodes tree_deep_host_ff_nodes pifo_preload_queues \
                tree_deep_cover_host pifo_nodes tree_preload_sp pifo_preload_nodes pifo_heap \
                tree_preload_host tree_deep_sp_order tree_deep_cover_sp \
                pifo_preload_accounting pifo_preload_generations pifo_accounting \
@@ -31,7 +31,8 @@ $(call formal_tasks,pifo,jf_pifo,accounting nodes heap window queues generations
 $(call formal_tasks,pifo_preload,jf_pifo_preload,accounting nodes heap window queues generations)
 $(call formal_tasks,tree,jf_tree,host sp)
 $(call formal_tasks,tree_preload,jf_tree_preload,host sp)
-$(call formal_tasks,tree_deep,jf_tree_deep,host_outputs host_order host_nodes sp_outputs sp_order sp_nodes)
+$(call formal_tasks,tree_deep,jf_tree_deep,host_outputs host_order host_ff_nodes host_ram_nodes \
+  sp_outputs sp_order sp_ff_nodes sp_ram_nodes)
 $(call formal_tasks,tree_cover,jf_tree_cover,host sp)
 $(call formal_tasks,tree_deep_cover,jf_tree_deep_cover,host sp)
 
