@@ -1231,6 +1231,20 @@ the anchor key clamped LOW, a new minimum, which moves one entry down every
 level of its path and leaves level 3 occupied. The deep jobs use 15 such
 pushes, which take steps 2 to 16, so their operations are free from step 17.
 
+The block harness holds reset low in the first step only. Its enqueue stream
+holds a beat until it is taken, and every beat names one of the eight queues
+or a bad queue, with a length below 256, handle zero and any host rank. With
+``PRELOAD`` set, the first beats are fixed and every stream is ready until
+they are taken. The harness drives the reset from its first-step flag, where
+it used to assume it. It also drives the fixed beats, a held beat and the
+fixed fields of a beat, and it keeps the assumptions that force them. A
+driven value is exactly the one that the assumptions force, so the set of
+traces is the same as with the assumptions alone. Driven this way, every
+register with a reset is a constant of the unrolled model from the second
+step on, where the reset used to reach it only through a constraint. In
+pifo_preload_window the last step then has 175,000 SAT variables in place
+of 1,370,000, and ``abc bmc3`` decides it in 33 s in place of 183 s.
+
 11.3 Jobs
 ---------
 
@@ -1257,15 +1271,27 @@ tree    ``JF_FV_OUTPUTS``     count_matches, pop_takes_live_entry,
                               first_valid_right
 tree    ``JF_FV_ORDER``       pop_takes_minimum, first_is_minimum,
                               second_is_next_minimum
-tree    ``JF_FV_NODES``       the twelve internal properties of section 11.4
+tree    ``JF_FV_FF_NODES``    ff_nodes_sorted, ff_tags_distinct,
+                              ff_counters_match, ff_heap_order,
+                              tree_count_matches_root
+tree    ``JF_FV_RAM_NODES``   ram_nodes_sorted, ram_tags_distinct,
+                              ram_counters_match, ram_heap_order,
+                              ram_head_mirror, ram_head_copy_match,
+                              held_entries_live
 ======= ===================== ================================================
+
+``JF_FV_NODES`` of the tree harness selects both node groups, the twelve
+internal properties of section 11.4.
 
 A bounded check spends most of its time in its last step, and there a
 check of every property at once costs far more than the checks of its
 groups one by one. The groups keep the slow properties apart
 (keys_within_half_window, tree_heap_order and the queue properties in the
-block). The small tree jobs, which
-check all their properties in one job, are fast enough whole.
+block, and the two halves of the tree node group in the deep tree jobs).
+The small tree jobs, which check all their properties in one job, are fast
+enough whole. A group that holds a single property gains little from a
+further split. keys_within_half_window checked on the root entries alone,
+or on the level 1 entries alone, took as long as the whole property.
 
 The block jobs are listed below with their depth (steps from reset, the
 first being step 0) and their wall time. A block job is named
@@ -1275,30 +1301,31 @@ it starts after 6 fixed beats. Every job passed.
 =========== ============ ========== ============ ==========
 Group       Depth, reset Time (s)   Depth, beats Time (s)
 =========== ============ ========== ============ ==========
-window      24           242        28           284
-heap        24           124        28           195
-generations 23           61         27           85
-nodes       24           154        28           132
-queues      23           211        27           160
-accounting  24           64         28           77
-cover       24           28         28           36
+window      24           94         28           119
+heap        24           87         28           113
+generations 23           67         27           77
+nodes       24           83         28           95
+queues      23           78         27           86
+accounting  24           62         28           81
+cover       24           33         28           32
 =========== ============ ========== ============ ==========
 
 The tree jobs are listed below in the same way. Every tree job runs twice,
 in host order (``_host``) and in SP order (``_sp``), and the deep bounded
 jobs run once for each tree group (for example ``tree_deep_sp_order``).
 
-=================== =========== ========= ===== ============ ======== ========
-Jobs                Harness     Start     Depth Engine       Host (s) SP (s)
-=================== =========== ========= ===== ============ ======== ========
-tree_deep_*_nodes   tree, deep  15 pushes 22    abc bmc3     189      205
-tree_deep_*_order   tree, deep  15 pushes 22    abc bmc3     74       108
-tree_deep_*_outputs tree, deep  15 pushes 22    abc bmc3     46       48
-tree_*              tree, small reset     7     abc bmc3 -c  67       67
-tree_preload_*      tree, small 10 pushes 16    abc bmc3     116      144
-tree_deep_cover_*   tree, deep  15 pushes 23    smtbmc yices 160      101
-tree_cover_*        tree, small 10 pushes 16    smtbmc yices 14       13
-=================== =========== ========= ===== ============ ======== ========
+===================== =========== ========= ===== ============ ======== ========
+Jobs                  Harness     Start     Depth Engine       Host (s) SP (s)
+===================== =========== ========= ===== ============ ======== ========
+tree_deep_*_ram_nodes tree, deep  15 pushes 22    abc bmc3     101      117
+tree_deep_*_ff_nodes  tree, deep  15 pushes 22    abc bmc3     68       85
+tree_deep_*_order     tree, deep  15 pushes 22    abc bmc3     79       116
+tree_deep_*_outputs   tree, deep  15 pushes 22    abc bmc3     37       42
+tree_*                tree, small reset     7     abc bmc3 -c  63       57
+tree_preload_*        tree, small 10 pushes 16    abc bmc3     102      144
+tree_deep_cover_*     tree, deep  15 pushes 23    smtbmc yices 144      101
+tree_cover_*          tree, small 10 pushes 16    smtbmc yices 14       14
+===================== =========== ========= ===== ============ ======== ========
 
 The bounded block jobs use ``abc bmc3``, and the block cover jobs
 ``smtbmc bitwuzla``. ``abc bmc3 -c`` is the same bounded check with CaDiCaL
@@ -1307,16 +1334,37 @@ sooner than the default solver, but it is slower on the deeper jobs.
 Bitwuzla reaches the block covers at the same steps as Yices did, several
 times sooner. It is slow to return the values of a trace, so the block
 cover jobs write their traces by simulation (``vcd_sim``). An engine that
-ends without a result fails its job.
+ends without a result fails its job. On pifo_preload_window, before the block
+harness drove its reset, no other engine was faster than ``abc bmc3``.
+Glucose (``bmc3 -g``) took 248 s for the bounded check against 199 s.
+CaDiCaL (``bmc3 -c``) and ABC's ``dc2`` rewriting ahead of bmc3 were several
+times slower by step 25, and ``smtbmc bitwuzla`` took about 19 s per step
+from step 3 to step 7, so these three runs were stopped early.
 
-The times were taken in one ``make formal`` run with ``JOBS=2`` at commit
-d636c25, on an 8-core machine that carried a place-and-route run on 6
-threads and other work throughout. The load average was about 9 while the
-block window jobs ran and 5 to 7 later. The whole target took 27 min 0 s,
-and the longest job was pifo_preload_window (284 s). Before the grouping
-(commit c78aa9b, 16 jobs), the same target took 35 min 24 s in the same way
-at a load average of 9 to 15, and its longest job, pifo_preload_shape, took
-540 s.
+The times were taken in one ``make formal JOBS=1`` run at commit fca3304,
+one job at a time, on an 8-core machine that carried two place-and-route
+runs on 4 threads each throughout, at a load average of 7 to 12. Every job
+passed, the whole target took 40 min 12 s, and the longest jobs were
+tree_preload_sp and tree_deep_cover_host (144 s each), a quarter of the
+600-second limit. The target was not timed with ``JOBS=8``, as continuous
+integration runs it, in which the jobs share the machine.
+
+The slowest jobs from before the block harness drove its reset and before
+the deep tree node group was split are compared below with that run. Their
+earlier times were measured with ``make build/formal/<job>.pass``, one job
+at a time (some beside one other SymbiYosys run), on the same machine at a
+load average of 2 to 17.
+
+==================== ========== ================================
+Job                  Before (s) After (s)
+==================== ========== ================================
+pifo_window          291        94
+pifo_preload_window  274        119
+pifo_queues          233        78
+pifo_preload_heap    226        113
+tree_deep_host_nodes 202        68 and 101 (ff_nodes, ram_nodes)
+tree_deep_sp_nodes   191        85 and 117 (ff_nodes, ram_nodes)
+==================== ========== ================================
 
 11.4 Properties
 ---------------

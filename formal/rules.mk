@@ -15,14 +15,13 @@ FORMAL_INC  := rtl/include/jf_params.vh rtl/include/jf_defs.vh
 # no job comes near the time limit when the machine carries other load.
 # Longest jobs first (times of one make formal run), so that the short ones
 # fill in behind them
-FORMAL_JOBS := pifo_preload_window pifo_window pifo_queues tree_deep_sp_ram_nodes tree_deep_sp_ff_nodes \
-               pifo_preload_heap tree_deep_host_ram_nodes tree_deep_host_ff_nodes pifo_preload_queues \
-               tree_deep_cover_host pifo_nodes tree_preload_sp pifo_preload_nodes pifo_heap \
-               tree_preload_host tree_deep_sp_order tree_deep_cover_sp \
-               pifo_preload_accounting pifo_preload_generations pifo_accounting \
-               tree_deep_host_order pifo_generations tree_sp tree_host tree_deep_sp_outputs \
-               tree_deep_host_outputs pifo_preload_cover pifo_cover tree_cover_sp \
-               tree_cover_host
+FORMAL_JOBS := tree_preload_sp tree_deep_cover_host pifo_preload_window tree_deep_sp_ram_nodes \
+               tree_deep_sp_order pifo_preload_heap tree_preload_host tree_deep_host_ram_nodes \
+               tree_deep_cover_sp pifo_preload_nodes pifo_window pifo_heap pifo_preload_queues \
+               tree_deep_sp_ff_nodes pifo_nodes pifo_preload_accounting tree_deep_host_order \
+               pifo_queues pifo_preload_generations tree_deep_host_ff_nodes pifo_generations \
+               tree_host pifo_accounting tree_sp tree_deep_sp_outputs tree_deep_host_outputs \
+               pifo_cover pifo_preload_cover tree_cover_sp tree_cover_host
 
 # Job names of the tasks of one .sby file: prefix, file, tasks
 formal_tasks = $(foreach t,$(3),$(eval formal_sby_$(1)_$(t) := $(2))$(eval formal_task_$(1)_$(t) := $(t)))

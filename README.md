@@ -100,7 +100,7 @@ with the make target that measured it.
 | EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (92.3 % and 94.2 % with only the macro models left out) | `make coverage`, `COV_EXCLUSIONS=files` |
 | one-line mutants killed | 30, at most 2 waived | 30 killed, 1 waived, of 31 live rows | `make mutants` |
-| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 28 of 28 passed in one run, 27 min 0 s with `JOBS=2` beside a place-and-route run, longest job 284 s | `make formal` |
+| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run, 40 min 12 s with `JOBS=1` beside two place-and-route runs, longest job 144 s | `make formal JOBS=1` |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` |
 | cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` |
 | synthesized netlist of the reduced-size build (92,094 cells at commit 09c9d17): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 11 minutes for the whole target from an empty build directory | `make gls` |
@@ -204,10 +204,12 @@ listed below (slack in ps).
   flip-flop levels falls within it in SP order only (host order first reaches
   it at step 22). The three- and four-deep chains of the full tree are not
   proved, and the block is proved with one RAM level only.
-- `make formal` keeps only about a factor of two against its 600-second job
-  limit. The longest job (pifo_preload_window, 284 s in a `make formal
-  JOBS=2` run at commit d636c25 on a loaded machine) checks the single
-  property keys_within_half_window and cannot be split further.
+- `make formal` keeps about a factor of four against its 600-second job
+  limit. The longest jobs (tree_preload_sp and tree_deep_cover_host, 144 s
+  each in a `make formal JOBS=1` run at commit fca3304 beside two
+  place-and-route runs) were not timed with `JOBS=8`, as continuous
+  integration runs the target, where the jobs share the machine and take
+  longer.
 - Mutant M05 (the turn bit between register operations and rechecks) is
   waived: the two sources alternate without it, and their order is free at
   the ports.
