@@ -1243,7 +1243,10 @@ traces is the same as with the assumptions alone. Driven this way, every
 register with a reset is a constant of the unrolled model from the second
 step on, where the reset used to reach it only through a constraint. In
 pifo_preload_window the last step then has 175,000 SAT variables in place
-of 1,370,000, and ``abc bmc3`` decides it in 33 s in place of 183 s.
+of 1,370,000, and ``abc bmc3`` decides it in 33 s in place of 183 s. As a
+check, keys_within_half_window narrowed to keys within 100 of the base
+fails first at step 25 of pifo_preload_window with the harness of either
+kind.
 
 11.3 Jobs
 ---------
