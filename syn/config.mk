@@ -38,13 +38,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export PLACE_DENSITY    = 0.60
 
-# Macro halo and core size. The power grid trims the cell rows 2 um from
-# every macro, so where two macros of the full-size banks stand a little
-# more than two halos apart, the rows between them form a channel too
-# narrow for a VDD and VSS pair of M5 straps and the grid fails. At full
-# size the halo is 3.5 um at the sides, which keeps every such channel at
-# 3 um or wider, more than one strap pitch and pair (2.47 um), and the core
-# grows to give the macro placer the same room.
+# Macro halo and core size. The power grid keeps the cell rows 2 um clear of
+# every macro and adds M5 straps to a channel of rows that no strap reaches.
+# It could not fit them in a channel of 0.8 um left between two full-size
+# macros a little more than two 2 um halos apart, while it repaired channels
+# of 2.3 um and wider. At full size the side halo is therefore 3.5 um, so no
+# channel between macros is narrower than 3 um, and the core grows to give
+# the macro placer the same room.
 ifeq ($(PNR_SIZE),full)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 3.5 2
