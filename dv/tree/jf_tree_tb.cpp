@@ -1048,6 +1048,11 @@ static void young_stream(TreeBench &bench, uint64_t seed, bool sp_mode, int cycl
   bench.set_clamp_mix({0.05, 0.05});
   if (sp_mode) bench.set_classes(0, 2);
 
+  // The cover counts only the stream's own cycles, without fill and drain
+  uint64_t ops   = 0;
+  uint64_t meets = 0;
+  uint64_t skips = 0;
+
   int target = 2;
   for (int i = 0; i < cycles && bench.ok(); i++) {
     if (i % 2000 == 0) {
@@ -1067,18 +1072,23 @@ static void young_stream(TreeBench &bench, uint64_t seed, bool sp_mode, int cycl
     } else if (bench.can_push()) {
       offer = bench.push_offer(style);
     }
+    const uint64_t ops_before   = bench.accepted();
+    const uint64_t meets_before = bench.meets_young();
+    const uint64_t skips_before = bench.young_skips();
     bench.cycle(offer.kind != kOpNone ? &offer : nullptr);
+    ops += bench.accepted() - ops_before;
+    meets += bench.meets_young() - meets_before;
+    skips += bench.young_skips() - skips_before;
   }
   bench.drain();
-  report(bench, name, seed, start);
 
   // About three in four ops follow an insert of the cycle before. Half is the
   // floor, so a stream that stops meeting young entries fails.
-  if (bench.ok() && (bench.meets_young() * 2 < bench.accepted() || bench.young_skips() == 0)) {
+  if (bench.ok() && (meets * 2 < ops || skips == 0)) {
     bench.fail("young cover", "half the ops issued in the cycle after an insert, and a pop that skips a young head",
-               std::to_string(bench.meets_young()) + " of " + std::to_string(bench.accepted()) + " ops, " +
-                   std::to_string(bench.young_skips()) + " skips");
+               std::to_string(meets) + " of " + std::to_string(ops) + " ops, " + std::to_string(skips) + " skips");
   }
+  report(bench, name, seed, start);
 }
 
 // Policy changes on a drained tree with no reset, after zero to three idle
@@ -1135,13 +1145,15 @@ static void same_path_stream(TreeBench &bench, uint64_t seed, int pairs, Totals 
     }
   };
 
+  // The rate counts cycles, not offers, so an idle cycle between two pairs
+  // lowers it as a refused offer does
   for (int i = 0; i < 8; i++) run_pair();
-  const uint64_t offered     = bench.offered();
+  const uint64_t first_cycle = bench.now();
   const uint64_t accepted    = bench.accepted();
   const CoverCounts before   = CoverCounts::read();
   for (int i = 0; i < pairs && bench.ok(); i++) run_pair();
   const CoverCounts measured = CoverCounts::read().since(before);
-  rate->offered += bench.offered() - offered;
+  rate->offered += bench.now() - first_cycle;
   rate->accepted += bench.accepted() - accepted;
 
   int64_t met = 0;
