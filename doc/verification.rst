@@ -644,10 +644,11 @@ biased              random push, pop and replace in runs of one to four, all
 in every cycle after it. Each stream prints its cycles, the ops offered and
 accepted, the peak occupancy, the pops that skipped a young head
 (``young skips``) and the ops issued in the cycle after an insert
-(``meets``). About three in four ops of the young and sp_young streams follow
-an insert (0.67 to 0.75 measured on the current tests). A young stream fails
-when fewer than half of its ops follow an insert or when no pop skipped a
-young head.
+(``meets``), all counted over the whole stream. About three in four ops of
+the young and sp_young streams follow an insert (0.67 to 0.75 measured on the
+current tests). A young stream fails when fewer than half of its own ops
+follow an insert or when none of them skipped a young head, both counted
+without its fills and its final drain.
 
 4.7.1 Forwarding chains
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -717,8 +718,9 @@ hole and settles at the bottom of the column, and each pop refills the last
 flip-flop level from the node that the push before it is writing. The stream
 fails when fewer than 9 in 10 pops of the measured pairs meet their push in a
 forwarding chain. The share is printed as ``tree_<build>_same_path_share``
-and the op rate of the pairs as ``tree_<build>_op_rate_same_path``, and the
-testbench fails when the pairs take less than one op per cycle.
+and the op rate of the pairs, their ops over the cycles they take, as
+``tree_<build>_op_rate_same_path``. The testbench fails when the rate is
+below one op per cycle.
 
 4.8 Unit testbenches
 --------------------
