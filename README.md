@@ -110,6 +110,23 @@ with the make target that measured it and the commit of the run.
 | same build with every unit flattened (86,432 cells), same tests | pass | pass, 10 min 39 s for the whole target from an empty build directory | `make gls SYNTH_FLATTEN=units` | 6b7de11 |
 | both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` | 6b7de11 |
 
+## Timing
+
+`make synth` maps the full-size block onto ASAP7 cells and macros and times
+it at the slow corner with ideal wires. The worst path ending in each unit,
+at commit 5883d5f, is listed below (slack in ps).
+
+| Unit | Slack | Worst path ending in the unit |
+| --- | --- | --- |
+| jf_tree | +52.3 | payload read, SRPT backlog of the refill, level-2 node register |
+| jf_rank | +260.6 | window register pair, clamped rank of the refill, SP class live count |
+| jf_deq | +786.6 | `mac_credit_count` input, grant register |
+| jf_regs | +1,051.3 | SP round high register, clamp outcome, clamp counter event |
+| jf_qm | +1,304.1 | root register, candidate select, next-word read enable |
+| jf_aft | +1,397.7 | root register, candidate select, dequeue state bank select |
+| jf_reclaim | +1,432.0 | decision bus register, held entry count |
+| outputs | +1,463.6 | response FIFO pointer, `m_rsp_tdata` |
+
 ## Layout
 
 Each unit is laid out alone with `make pnr PNR_TOP=<unit>`, because the
@@ -171,20 +188,6 @@ macros) are too large. The verification document (section 13) gives the details.
   live count in jf_rank. Both variants were run at commit 09c9d17, whose logic is the
   current one. A copy of the SP mode register for each tree level, and a
   restructured chain in jf_aft, are the next changes and have not been made.
-
-The worst path ending in each unit, from `make synth` at commit 5883d5f, is
-listed below (slack in ps).
-
-| Unit | Slack | Worst path ending in the unit |
-| --- | --- | --- |
-| jf_tree | +52.3 | payload read, SRPT backlog of the refill, level-2 node register |
-| jf_rank | +260.6 | window register pair, clamped rank of the refill, SP class live count |
-| jf_deq | +786.6 | `mac_credit_count` input, grant register |
-| jf_regs | +1,051.3 | SP round high register, clamp outcome, clamp counter event |
-| jf_qm | +1,304.1 | root register, candidate select, next-word read enable |
-| jf_aft | +1,397.7 | root register, candidate select, dequeue state bank select |
-| jf_reclaim | +1,432.0 | decision bus register, held entry count |
-| outputs | +1,463.6 | response FIFO pointer, `m_rsp_tdata` |
 
 - No unit with macros has been placed and routed at full size, so the read
   multiplexers behind 128 to 384 macro banks are timed before placement
