@@ -1857,7 +1857,7 @@ so the run times are long. Slack is in picoseconds.
 ========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 Unit       Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Run time   Result
 ========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
-jf_qm      small 7240818 32,692 4,566.8  +568.0   +40.4   +1,030.2 +22.3   0   2 h 15 min pass
+jf_qm      small 2977244 32,648 4,568.1  +572.2   +46.6   +1,029.8 +17.5   0   1 h 43 min pass
 jf_regs    small 70f693a 9,962  1,390.6  +1,541.7 +15.3   +1,761.3 +27.3   0   21 min     pass
 jf_deq     small c78aa9b 3,567  470.6    +892.2   +13.5   +1,473.0 +51.4   0   21 min     pass
 jf_aft     small c78aa9b 19,361 2,252.2  +6.3     +31.6   +546.1   +30.5   0   65 min     pass
@@ -1867,22 +1867,56 @@ jf_reclaim small d3b002f 3,688  516.2    +816.7   +16.3   +982.5   +34.5   0   1
 jf_deq     full  d4bda8b 4,070  542.7    +820.6   +11.4   +1,442.8 +51.4   0   12 min     pass
 ========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 
-The RTL of every unit but ``jf_qm`` is unchanged since the commit of its
-layout. The layouts of ``jf_qm``, ``jf_deq`` (small) and ``jf_aft`` were
-finished under earlier versions of the check, and their figures come from the
-current check, run again with ``make pnr_check`` on the finished layouts, with
-the same figures. ``jf_qm`` has changed since its commit (renamed signals,
-declarations moved into the shared include file, which left the Yosys
-netlist byte for byte the same, and renamed loop indices), so its layout is
-to be repeated on the release RTL. An earlier ``jf_regs`` layout at commit ef01632 had also passed.
+The RTL of every unit is unchanged since the commit of its layout. The
+layouts were finished under earlier versions of the check, and their figures
+come from the current check, run again with ``make pnr_check`` on the
+finished layouts, with the same figures. An earlier ``jf_regs`` layout at
+commit ef01632 and an earlier ``jf_qm`` layout at commit 7240818 had also
+passed.
 
 The worst setup path of ``jf_aft`` ends at the ``aft_enter_wkey`` output,
 with 6.3 ps left of the budget that the 30 percent output delay leaves,
 because the key is clamped in the cycle it leaves the unit. The worst setup
-path of ``jf_qm`` ends at the
-``qm_qop_rdata`` output in the same way.
+path of ``jf_qm`` ends at the ``qm_cmt_enq`` output in the same way.
 
-``jf_deq``, which has no macros, is the only unit laid out at full size.
+13.1.1 Full size
+~~~~~~~~~~~~~~~~
+
+``jf_deq``, which has no macros, passes at full size. It was laid out with
+the settings of the small build (2 um macro halo, 40 % utilization), before
+the full-size settings below were introduced. The units with macros were run
+at full size with ``make pnr PNR_SIZE=full`` as listed below.
+
+=========== ======= ================================================================
+Run         Commit  Outcome
+=========== ======= ================================================================
+jf_reclaim  5ebd6c1 Failed in the power grid. Two macros placed 4.84 um apart left
+                    a row channel of 0.8 um between their 2 um row halos, too
+                    narrow for the grid's M5 straps, while channels of 2.3 um and
+                    wider were repaired.
+jf_regs     5ebd6c1 Stopped after 62 min in global placement, at an estimated
+                    routing congestion of 2.4 with 46 % of the tiles over
+                    capacity.
+jf_reclaim  2dc7662 Full-size settings (3.5 um side halo, 30 % utilization).
+                    Worst setup slack -1,212.9 ps after resizing, -1,167.9 ps
+                    after detailed placement and -1,398.3 ps while the clock
+                    tree step repaired timing. The worst path runs from the
+                    walker count through the slot decision to the read enable
+                    of one of 384 record RAM banks.
+jf_rank     ffc27e7 Full-size settings. Worst setup slack -209.1 ps after
+                    detailed placement and -417.6 ps after the clock tree, at
+                    the ``rank_sp_rh`` output, launched from an SP round
+                    register. The clock tree has 0.73 to 1.04 ns of insertion
+                    delay, which the port delays do not include, so outputs
+                    lose it and 7,082 hold buffers were inserted on inputs.
+                    Register to register the worst setup slack is +349.5 ps.
+=========== ======= ================================================================
+
+The figures are the flow's own reports at the WC corner
+(``3_resizer.rpt``, ``3_detailed_place.rpt``, ``4_cts_final.rpt`` and the
+clock tree log). ``jf_aft`` was not run at full size, and the second
+``jf_regs`` run had not finished. ``jf_qm`` and ``jf_tree`` are too large for
+a full-size layout on this machine.
 
 13.2 Runs on faulty layouts
 ---------------------------

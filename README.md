@@ -130,33 +130,52 @@ at commit 5883d5f, is listed below (slack in ps).
 ## Layout
 
 Each unit is laid out alone with `make pnr PNR_TOP=<unit>`, because the
-whole block is far above the 40,000 cells that route on this machine. The
-sign-off needs every net routed, no router DRC violation, and setup and hold
-slack of 0 or more at the WC and BC corners, at 2,778 ps with the SDC's port
-delays. The check also fails on an open (a routed net whose wires and pins do
-not form one piece), an unplaced cell, a net without parasitics, an
-unconstrained port or endpoint, and a DRC report that disagrees with the
-router's markers in the layout. The table gives the layouts completed (slack
-in ps), all passing the current check. The RTL of every unit but jf_qm is
-unchanged since its commit, and jf_qm is to be laid out again on the current
-RTL.
+whole block is far above the 40,000 cells that the flow routes in reasonable
+time and memory on an 8-core machine with 24 GB. The sign-off needs every net
+routed, no router DRC violation, and setup and hold slack of 0 or more at the
+WC and BC corners, at 2,778 ps with the SDC's port delays. The check also
+fails on an open (a routed net whose wires and pins do not form one piece),
+an unplaced cell, a net without parasitics, an unconstrained port or
+endpoint, and a DRC report that disagrees with the router's markers in the
+layout. Every unit passes at the small size (`PNR_SIZE=small`) on the
+current RTL, as the table below gives (slack in ps). The RTL of each unit is
+unchanged since the commit of its layout, and every layout passes the
+current check.
 
 | Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jf_qm | reduced | 7240818 | 32,692 | +568.0 | +40.4 | +1,030.2 | +22.3 | 0 | pass |
-| jf_regs | reduced | 70f693a | 9,962 | +1,541.7 | +15.3 | +1,761.3 | +27.3 | 0 | pass |
-| jf_deq | reduced | c78aa9b | 3,567 | +892.2 | +13.5 | +1,473.0 | +51.4 | 0 | pass |
-| jf_aft | reduced | c78aa9b | 19,361 | +6.3 | +31.6 | +546.1 | +30.5 | 0 | pass |
-| jf_tree | reduced | bb3fbb3 | 7,317 | +552.4 | +35.3 | +1,308.5 | +35.1 | 0 | pass |
-| jf_rank | reduced | 846547c | 20,104 | +415.8 | +38.4 | +848.6 | +30.4 | 0 | pass |
-| jf_reclaim | reduced | d3b002f | 3,688 | +816.7 | +16.3 | +982.5 | +34.5 | 0 | pass |
+| jf_qm | small | 2977244 | 32,648 | +572.2 | +46.6 | +1,029.8 | +17.5 | 0 | pass |
+| jf_regs | small | 70f693a | 9,962 | +1,541.7 | +15.3 | +1,761.3 | +27.3 | 0 | pass |
+| jf_deq | small | c78aa9b | 3,567 | +892.2 | +13.5 | +1,473.0 | +51.4 | 0 | pass |
+| jf_aft | small | c78aa9b | 19,361 | +6.3 | +31.6 | +546.1 | +30.5 | 0 | pass |
+| jf_tree | small | bb3fbb3 | 7,317 | +552.4 | +35.3 | +1,308.5 | +35.1 | 0 | pass |
+| jf_rank | small | 846547c | 20,104 | +415.8 | +38.4 | +848.6 | +30.4 | 0 | pass |
+| jf_reclaim | small | d3b002f | 3,688 | +816.7 | +16.3 | +982.5 | +34.5 | 0 | pass |
 | jf_deq | full | d4bda8b | 4,070 | +820.6 | +11.4 | +1,442.8 | +51.4 | 0 | pass |
 
-jf_deq, which has no macros, is the only unit laid out at full size. From
-`make synth` at commit 5883d5f, jf_deq (4,256 cells), jf_reclaim (20,738 cells, 384 macros), jf_rank (29,588,
-128) and jf_regs (31,319, 256) are small enough, jf_aft (41,834, 384) is at
-the limit, and jf_qm (98,283 cells, 1,408 macros) and jf_tree (202,226 cells, 186
-macros) are too large. The verification document (section 13) gives the details.
+At full size (`PNR_SIZE=full`) only jf_deq, which has no macros, passes.
+From `make synth` at commit 5883d5f, jf_reclaim (20,738 cells, 384 macros),
+jf_rank (29,588 cells, 128 macros) and jf_regs (31,319 cells, 256 macros)
+are small enough for a full-size layout, jf_aft (41,834 cells, 384 macros)
+is at the limit, and jf_qm (98,283 cells, 1,408 macros) and jf_tree (202,226
+cells, 186 macros) are too large. The units with macros miss the clock after
+placement at full size, as the table below gives for the runs made (slack in
+ps at the WC corner, from the flow's reports after detailed placement and
+after the clock tree).
+
+| Unit | Commit | Macros | Placed | Clock tree | Worst path |
+| --- | --- | --- | --- | --- | --- |
+| jf_reclaim | 2dc7662 | 384 | -1,167.9 | -1,398.3 (still repairing) | walker count through the slot decision to the read enable of a record RAM bank across the die |
+| jf_rank | ffc27e7 | 128 | -209.1 | -417.6 | SP round register to the `rank_sp_rh` output, with 0.73 to 1.04 ns of clock insertion delay that the port delays do not include (register to register +349.5) |
+
+jf_regs was first run with the small build's 2 um macro halo and 40 %
+utilization, and its global placement reached an estimated routing
+congestion of 2.4 (46 % of the routing tiles over capacity) and was stopped.
+jf_reclaim first failed in the power grid with that halo, because two macros
+left a row channel of 0.8 um, so full-size layouts now use a 3.5 um side
+halo and 30 % utilization (syn/config.mk). jf_aft was not run at full size.
+The verification document (Jarafuel-PIFO verification, section 13) gives the
+details.
 
 ## Known issues
 
@@ -189,13 +208,20 @@ macros) are too large. The verification document (section 13) gives the details.
   current one. A copy of the SP mode register for each tree level, and a
   restructured chain in jf_aft, are the next changes and have not been made.
 
-- No unit with macros has been placed and routed at full size, so the read
-  multiplexers behind 128 to 384 macro banks are timed before placement
-  only. The full-size layouts of jf_reclaim, jf_rank and jf_regs (about 21k
-  to 31k cells, an hour or more each here) and of jf_aft (at the limit) have
-  not been run. jf_qm and jf_tree are too large for a full-size layout on
-  this machine. At the
-  reduced size jf_qm passed on an earlier commit only.
+- At full size the units with macros miss the clock after placement (see
+  Layout): jf_reclaim by 1.17 ns on the fan-out from its control registers
+  to the enables of 384 record RAM banks spread over the die, and jf_rank by
+  0.42 ns at an output port. Two changes are needed and have not been made.
+  The macro tiling needs a register stage for the enables, addresses and
+  write data of each group of banks, placed near them, which adds a cycle of
+  RAM latency that every unit with macros must absorb. The SDC gives the
+  port delays against the clock at the port, so a full-size unit's output
+  is charged its own clock insertion delay of 0.7 to 1 ns, and its inputs
+  took 7,082 hold buffers in jf_rank. The port delays of a unit layout need
+  the insertion delay of the chip's clock tree. jf_qm and jf_tree, too large
+  to lay out here at full size, have the same bank fan-out and are timed
+  before placement only. The full-size layouts of jf_regs and jf_aft have
+  not been finished.
 - The router's report is the only DRC of `make pnr`. The stand-alone checker
   of the router (`drt::check_drc`) is left out because it reports false
   violations. On the routed jf_regs, jf_deq (full size) and jf_tree layouts
