@@ -257,6 +257,16 @@ details.
   place-and-route runs) were not timed with `JOBS=8`, as continuous
   integration runs the target, where the jobs share the machine and take
   longer.
+- Some checks are weaker than they could be. In the small build
+  `rate_same_path` measures one cycle only. `rate_q4`, `rate_q64` and
+  `corner_all_queues` accept 0.995 pops per cycle over their windows, while
+  `rate_every_cycle` and `rate_every_cycle_all` require a pop in every
+  cycle. When a reset arrives while a store-full or accept outcome is open,
+  the harness drops model errors found after that outcome (5 of 74 resets in
+  `rand_mix`). The tree testbench's reset streams drop, rather than offer
+  again, the push refused in the first cycle after a reset. The connection
+  trace of the sign-off check joins shapes that touch only at a corner and
+  passes a net that carries wires but has no pin.
 - Mutant M05 (the turn bit between register operations and rechecks) is
   waived: the two sources alternate without it, and their order is free at
   the ports.
