@@ -251,12 +251,11 @@ details.
   flip-flop levels falls within it in SP order only (host order first reaches
   it at step 22). The three- and four-deep chains of the full tree are not
   proved, and the block is proved with one RAM level only.
-- `make formal` keeps about a factor of four against its 600-second job
-  limit. The longest jobs (tree_preload_sp and tree_deep_cover_host, 144 s
-  each in a `make formal JOBS=1` run at commit fca3304 beside two
-  place-and-route runs) were not timed with `JOBS=8`, as continuous
-  integration runs the target, where the jobs share the machine and take
-  longer.
+- `make formal` keeps about a factor of two against its 600-second job
+  limit when the jobs share the machine. The longest jobs (tree_preload_sp
+  and tree_deep_cover_host) take 144 s each in a `make formal JOBS=1` run at
+  commit fca3304, and tree_deep_cover_host took 296 s in `.ci/run` at commit
+  601b0c5, with `JOBS=8` beside three place-and-route runs.
 - Some checks are weaker than they could be. In the small build
   `rate_same_path` measures one cycle only. `rate_q4`, `rate_q64` and
   `corner_all_queues` accept 0.995 pops per cycle over their windows, while
