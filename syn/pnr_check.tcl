@@ -148,9 +148,10 @@ proc find_root {node} {
   return $node
 }
 
-# Pins and wire shapes on one layer that overlap or abut are joined. A routed
-# net must come out as one piece, so a pin cut off and a floating piece of
-# wire both fail it, and a wire that reads as no shape gives 0.
+# Pins and wire shapes on one layer that overlap or share an edge are joined.
+# A routed net must come out as one piece, so a pin cut off and a floating
+# piece of wire both fail it, and a wire that reads as no shape, or wires
+# without a pin, give 0.
 proc count_pieces {net} {
   set shapes {}
   set node   0
@@ -188,7 +189,7 @@ proc count_pieces {net} {
       incr node
     }
   }
-  if {$node == $pins} {
+  if {$node == $pins || $pins == 0} {
     return 0
   }
 
@@ -204,7 +205,14 @@ proc count_pieces {net} {
       if {$other_xlo > $xhi} {
         break
       }
-      if {$other_layer eq $layer && $other_ylo <= $yhi && $other_yhi >= $ylo} {
+      if {$other_layer ne $layer || $other_ylo > $yhi || $other_yhi < $ylo} {
+        continue
+      }
+
+      # Shapes that meet at a corner only are not connected
+      set x_touch [expr {$other_xlo == $xhi || $other_xhi == $xlo}]
+      set y_touch [expr {$other_ylo == $yhi || $other_yhi == $ylo}]
+      if {!($x_touch && $y_touch)} {
         set parent([find_root $first]) [find_root $second]
       }
     }
