@@ -1798,8 +1798,9 @@ Wires       Every net of two or more pins carries wires. Only power and ground
             nets are left out, so clock and reset nets are counted.
 Connections The wire segments, vias and pin shapes of every signal net that
             carries wires form one piece, where shapes on one layer join if
-            they overlap or abut. A pin cut off and a floating piece of wire
-            both fail. A net without wires is left to the wires check.
+            they overlap or share an edge, not a corner only. A pin cut off,
+            a floating piece of wire and wires on a net without a pin fail.
+            A net without wires is left to the wires check.
 Placement   Every instance is placed, and ``check_placement`` finds no fault.
 Router DRC  The report exists and lists no violation, and its count equals the
             DRC markers that the router stored in the layout. A report that is
@@ -1879,45 +1880,6 @@ with 6.3 ps left of the budget that the 30 percent output delay leaves,
 because the key is clamped in the cycle it leaves the unit. The worst setup
 path of ``jf_qm`` ends at the ``qm_cmt_enq`` output in the same way.
 
-13.1.1 Full size
-~~~~~~~~~~~~~~~~
-
-``jf_deq``, which has no macros, passes at full size. It was laid out with
-the settings of the small build (2 um macro halo, 40 % utilization), before
-the full-size settings below were introduced. The units with macros were run
-at full size with ``make pnr PNR_SIZE=full`` as listed below.
-
-=========== ======= ================================================================
-Run         Commit  Outcome
-=========== ======= ================================================================
-jf_reclaim  5ebd6c1 Failed in the power grid. Two macros placed 4.84 um apart left
-                    a row channel of 0.8 um between their 2 um row halos, too
-                    narrow for the grid's M5 straps, while channels of 2.3 um and
-                    wider were repaired.
-jf_regs     5ebd6c1 Stopped after 62 min in global placement, at an estimated
-                    routing congestion of 2.4 with 46 % of the tiles over
-                    capacity.
-jf_reclaim  2dc7662 Full-size settings (3.5 um side halo, 30 % utilization).
-                    Worst setup slack -1,212.9 ps after resizing, -1,167.9 ps
-                    after detailed placement and -1,398.3 ps while the clock
-                    tree step repaired timing. The worst path runs from the
-                    walker count through the slot decision to the read enable
-                    of one of 384 record RAM banks.
-jf_rank     ffc27e7 Full-size settings. Worst setup slack -209.1 ps after
-                    detailed placement and -417.6 ps after the clock tree, at
-                    the ``rank_sp_rh`` output, launched from an SP round
-                    register. The clock tree has 0.73 to 1.04 ns of insertion
-                    delay, which the port delays do not include, so outputs
-                    lose it and 7,082 hold buffers were inserted on inputs.
-                    Register to register the worst setup slack is +349.5 ps.
-=========== ======= ================================================================
-
-The figures are the flow's own reports at the WC corner
-(``3_resizer.rpt``, ``3_detailed_place.rpt``, ``4_cts_final.rpt`` and the
-clock tree log). ``jf_aft`` was not run at full size, and the second
-``jf_regs`` run had not finished. ``jf_qm`` and ``jf_tree`` are too large for
-a full-size layout on this machine.
-
 13.2 Runs on faulty layouts
 ---------------------------
 
@@ -1983,7 +1945,11 @@ Every layout of section 13.1 was checked again with the connection trace by
 ``make pnr_check`` on a copy of the finished layout, and each passed with the
 same figures and no open net. The trace took about 34 s on ``jf_qm``
 (32,725 routed nets), 6 to 12 s on ``jf_regs`` (10,087) and 4 to 5 s on the
-full-size ``jf_deq`` (4,137), on the shared machine under load.
+full-size ``jf_deq`` (4,137), on the shared machine under load. With the
+trace at commit ef63a6b, which no longer joins shapes that meet at a corner only
+and counts wires on a net without a pin as open, the eight layouts passed
+again with reports identical to the earlier ones, and both cut layouts
+failed with one open net.
 
 13.3 Full size
 --------------
@@ -1998,18 +1964,53 @@ be laid out at full size on this machine.
 Unit        Cells    Macros  Full-size layout
 =========== ======== ======= ==============================================
 jf_deq      4,256    0       pass (section 13.1)
-jf_reclaim  20,738   384     fits, not run
-jf_rank     29,588   128     fits, floorplan and macro placement only
-jf_regs     31,319   256     fits, not run
+jf_reclaim  20,738   384     misses the clock after placement
+jf_rank     29,588   128     misses the clock after the clock tree
+jf_regs     31,319   256     not finished
 jf_aft      41,834   384     at the limit, not run
 jf_qm       98,283   1,408   too large
 jf_tree     202,226  186     too large
 =========== ======== ======= ==============================================
 
-A trial of ``jf_rank`` with ``PNR_SIZE=full`` at commit edcc3a5 was taken
-to the end of the floorplan only. The flow synthesized 21,074 cells, 128 of
-them macros (35,955 um2), in a 313 by 313 um die at 40 percent
-utilization, and the macro placer put the macros in 24 columns in 5.5
-minutes. No unit with macros has been placed and routed at full size, so the wires
-between the 128 to 384 macro banks of a unit and their read multiplexers
-have been timed before placement only.
+``jf_deq``, which has no macros, was laid out with the settings of the small
+build (2 um macro halo, 40 % utilization), before the full-size settings
+below were introduced. The units with macros were run with ``make pnr
+PNR_SIZE=full`` as listed below.
+
+=========== ======= ================================================================
+Run         Commit  Outcome
+=========== ======= ================================================================
+jf_reclaim  5ebd6c1 Failed in the power grid. Two macros placed 4.84 um apart left
+                    a row channel of 0.8 um between their 2 um row halos, too
+                    narrow for the grid's M5 straps, while channels of 2.3 um and
+                    wider were repaired.
+jf_regs     5ebd6c1 Stopped after 62 min in global placement, at an estimated
+                    routing congestion of 2.4 with 46 % of the tiles over
+                    capacity.
+jf_reclaim  2dc7662 Full-size settings (3.5 um side halo, 30 % utilization).
+                    Worst setup slack -1,212.9 ps after resizing, -1,167.9 ps
+                    after detailed placement and -1,398.3 ps while the clock
+                    tree step repaired timing. The worst path runs from the
+                    walker count through the slot decision to the read enable
+                    of one of 384 record RAM banks.
+jf_rank     ffc27e7 Full-size settings. Worst setup slack -209.1 ps after
+                    detailed placement and -417.6 ps after the clock tree, at
+                    the ``rank_sp_rh`` output, launched from an SP round
+                    register. The clock tree has 0.73 to 1.04 ns of insertion
+                    delay, which the port delays do not include, so outputs
+                    lose it and 7,082 hold buffers were inserted on inputs.
+                    Register to register the worst setup slack is +349.5 ps.
+=========== ======= ================================================================
+
+The figures are the flow's own reports at the WC corner
+(``3_resizer.rpt``, ``3_detailed_place.rpt``, ``4_cts_final.rpt`` and the
+clock tree log). ``jf_aft`` was not run at full size, and the second
+``jf_regs`` run had not finished.
+
+Both misses come from wires across a die that the macros make several times
+larger than the small build's. In ``jf_reclaim`` the enables, addresses and
+write data of 384 banks fan out from a few control registers, so a register
+stage near each group of banks is needed, at the cost of a cycle of RAM
+latency. In ``jf_rank`` the register-to-register paths meet the clock, and
+the miss is at the ports, whose delays are given against the clock at the
+port and so leave out the unit's clock insertion delay.

@@ -263,9 +263,7 @@ details.
   cycle. When a reset arrives while a store-full or accept outcome is open,
   the harness drops model errors found after that outcome (5 of 74 resets in
   `rand_mix`). The tree testbench's reset streams drop, rather than offer
-  again, the push refused in the first cycle after a reset. The connection
-  trace of the sign-off check joins shapes that touch only at a corner and
-  passes a net that carries wires but has no pin.
+  again, the push refused in the first cycle after a reset.
 - Mutant M05 (the turn bit between register operations and rechecks) is
   waived: the two sources alternate without it, and their order is free at
   the ports.
