@@ -1966,7 +1966,7 @@ Unit        Cells    Macros  Full-size layout
 jf_deq      4,256    0       pass (section 13.1)
 jf_reclaim  20,738   384     misses the clock after placement
 jf_rank     29,588   128     misses the clock after the clock tree
-jf_regs     31,319   256     not finished
+jf_regs     31,319   256     not finished (stopped)
 jf_aft      41,834   384     at the limit, not run
 jf_qm       98,283   1,408   too large
 jf_tree     202,226  186     too large
@@ -1989,10 +1989,11 @@ jf_regs     5ebd6c1 Stopped after 62 min in global placement, at an estimated
                     capacity.
 jf_reclaim  2dc7662 Full-size settings (3.5 um side halo, 30 % utilization).
                     Worst setup slack -1,212.9 ps after resizing, -1,167.9 ps
-                    after detailed placement and -1,398.3 ps while the clock
-                    tree step repaired timing. The worst path runs from the
-                    walker count through the slot decision to the read enable
-                    of one of 384 record RAM banks.
+                    after detailed placement and -1,398.3 ps when the clock
+                    tree step began to repair timing, -1,323.8 ps when the run
+                    was stopped in that repair after 127 min. The worst path
+                    runs from the walker count through the slot decision to
+                    the read enable of one of 384 record RAM banks.
 jf_rank     ffc27e7 Full-size settings. Worst setup slack -209.1 ps after
                     detailed placement and -417.6 ps after the clock tree, at
                     the ``rank_sp_rh`` output, launched from an SP round
@@ -2000,12 +2001,16 @@ jf_rank     ffc27e7 Full-size settings. Worst setup slack -209.1 ps after
                     delay, which the port delays do not include, so outputs
                     lose it and 7,082 hold buffers were inserted on inputs.
                     Register to register the worst setup slack is +349.5 ps.
+                    Stopped after 100 min in global routing, which still had
+                    overflow after 6 of its 30 extra iterations.
+jf_regs     4e83661 Full-size settings. Stopped after 41 min in global
+                    placement.
 =========== ======= ================================================================
 
 The figures are the flow's own reports at the WC corner
 (``3_resizer.rpt``, ``3_detailed_place.rpt``, ``4_cts_final.rpt`` and the
-clock tree log). ``jf_aft`` was not run at full size, and the second
-``jf_regs`` run had not finished.
+clock tree log). No run with macros reached detailed routing, and
+``jf_aft`` was not run at full size.
 
 Both misses come from wires across a die that the macros make several times
 larger than the small build's. In ``jf_reclaim`` the enables, addresses and

@@ -165,12 +165,15 @@ after the clock tree).
 
 | Unit | Commit | Macros | Placed | Clock tree | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| jf_reclaim | 2dc7662 | 384 | -1,167.9 | -1,398.3 (still repairing) | walker count through the slot decision to the read enable of a record RAM bank across the die |
+| jf_reclaim | 2dc7662 | 384 | -1,167.9 | -1,323.8 (repair stopped after 2 h in all) | walker count through the slot decision to the read enable of a record RAM bank across the die |
 | jf_rank | ffc27e7 | 128 | -209.1 | -417.6 | SP round register to the `rank_sp_rh` output, with 0.73 to 1.04 ns of clock insertion delay that the port delays do not include (register to register +349.5) |
 
-jf_regs was first run with the small build's 2 um macro halo and 40 %
+Neither run finished. jf_rank reached global routing, where the router
+still had overflow after 6 of its 30 extra iterations, 100 minutes after the
+start. jf_regs was first run with the small build's 2 um macro halo and 40 %
 utilization, and its global placement reached an estimated routing
 congestion of 2.4 (46 % of the routing tiles over capacity) and was stopped.
+A second run with the full-size settings was stopped in global placement.
 jf_reclaim first failed in the power grid with that halo, because two macros
 left a row channel of 0.8 um, so full-size layouts now use a 3.5 um side
 halo and 30 % utilization (syn/config.mk). jf_aft was not run at full size.
@@ -220,8 +223,9 @@ details.
   took 7,082 hold buffers in jf_rank. The port delays of a unit layout need
   the insertion delay of the chip's clock tree. jf_qm and jf_tree, too large
   to lay out here at full size, have the same bank fan-out and are timed
-  before placement only. The full-size layouts of jf_regs and jf_aft have
-  not been finished.
+  before placement only. No full-size run with macros reached detailed
+  routing. jf_rank's global routing still had overflow after 100 minutes,
+  the jf_regs runs were stopped in global placement, and jf_aft was not run.
 - The router's report is the only DRC of `make pnr`. The stand-alone checker
   of the router (`drt::check_drc`) is left out because it reports false
   violations. On the routed jf_regs, jf_deq (full size) and jf_tree layouts
