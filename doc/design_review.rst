@@ -115,9 +115,11 @@ in the specification and the RTL.
 
 The same-cycle head forwarding between RAM levels changed the architecture, so
 it was reviewed by a reviewer who had no part in it. No case was found in
-which the tree returns a wrong result. Finding 3 is open. The README lists
-among its known issues that no unit with macros has been placed and routed at
-full size, so this path too is timed before placement only.
+which the tree returns a wrong result. Finding 3 is open. The full tree is
+too large to lay out on the machines used, so this path is timed before
+placement only. The full-size runs of the smaller units with macros missed
+the clock on the wires to and from their banks (Jarafuel-PIFO verification,
+section 13.3), so the register named in its fix is likely to be needed.
 
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
