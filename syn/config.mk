@@ -52,3 +52,12 @@ else
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 endif
+
+# Insertion delay of the chip's clock tree at the registers beside the unit
+# (ps), read by the SDC. The reduced-size units keep the clock at the port,
+# because their own trees are short and their layouts were signed off so.
+ifeq ($(PNR_SIZE),full)
+export JF_CLOCK_LATENCY = 850
+else
+export JF_CLOCK_LATENCY = 0
+endif
