@@ -137,6 +137,7 @@ module jf_reclaim (
   reg [7:0] push_rd_seen;
   reg [JF_QUEUE_AW:0] slot_records[0:SLOTS-1];
   reg [JF_QUEUE_AW:0] passed_records;
+  reg passed_any;
 
   wire push_issued = (aft_push_rd_count != push_rd_seen);
   wire [SLOT_W-1:0] issued_slot = aft_push_rd_count[SLOT_W-1:0];
@@ -145,15 +146,18 @@ module jf_reclaim (
   wire stamp_clear = (aft_push_wr_count == aft_push_rd_count);
   wire record_waits = flush2_valid && !stamp_clear;
   wire [SLOT_W-1:0] stamp_slot = aft_push_wr_count[SLOT_W-1:0];
+  wire [JF_QUEUE_AW:0] passed_next = passed_records + issued_records +
+      {{JF_QUEUE_AW{1'b0}}, flush2_valid && stamp_clear} - {{JF_QUEUE_AW{1'b0}}, walk_start};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_rd_seen   <= 8'd0;
       passed_records <= {(JF_QUEUE_AW + 1) {1'b0}};
+      passed_any     <= 1'b0;
     end else begin
-      push_rd_seen <= aft_push_rd_count;
-      passed_records <= passed_records + issued_records +
-          {{JF_QUEUE_AW{1'b0}}, flush2_valid && stamp_clear} - {{JF_QUEUE_AW{1'b0}}, walk_start};
+      push_rd_seen   <= aft_push_rd_count;
+      passed_records <= passed_next;
+      passed_any     <= (passed_next != {(JF_QUEUE_AW + 1) {1'b0}});
     end
   end
 
@@ -181,6 +185,7 @@ module jf_reclaim (
   reg [JF_COUNT_W-1:0] walk_left;
   reg [JF_QUEUE_AW-1:0] walk_queue;
   reg [JF_COUNT_W-1:0] walk_count;
+  reg walking;
   reg fetch_valid;
   reg fetch_from_head;
   reg fetch_last;
@@ -195,9 +200,7 @@ module jf_reclaim (
   // meanwhile, so the chase never stops in the middle of a list.
   wire recheck_room = !recheck_full && !(recheck_level == RECHECK_LAST && recheck_push);
 
-  wire walking = (walk_left != {JF_COUNT_W{1'b0}});
-  assign walk_start = !walking && record_valid && (passed_records != {(JF_QUEUE_AW + 1) {1'b0}}) &&
-      recheck_room;
+  assign walk_start = !walking && record_valid && passed_any && recheck_room;
 
   // Index arriving this cycle, from the head table or the walker copy
   wire [JF_INDEX_W-1:0] walk_index = fetch_from_head ? aft_head_rd_index : qm_walk_next_index;
@@ -205,6 +208,7 @@ module jf_reclaim (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_left       <= {JF_COUNT_W{1'b0}};
+      walking         <= 1'b0;
       fetch_valid     <= 1'b0;
       fetch_from_head <= 1'b0;
       fetch_last      <= 1'b0;
@@ -213,9 +217,11 @@ module jf_reclaim (
       fetch_from_head <= walk_start;
       if (walk_start) begin
         walk_left  <= record_size - ONE;
+        walking    <= (record_size != ONE);
         fetch_last <= (record_size == ONE);
       end else if (walking) begin
         walk_left  <= walk_left - ONE;
+        walking    <= (walk_left != ONE);
         fetch_last <= (walk_left == ONE);
       end
     end
@@ -263,10 +269,13 @@ module jf_reclaim (
 
   wire alloc_take = rcl_alloc_valid && qm_rcl_alloc_ready;
 
+  // The returned index comes straight from the head table or the walker copy,
+  // so the list registers it before its own RAM.
   jf_reclaim_fifo #(
-      .DEPTH (JF_DESCS),
-      .ADDR_W(JF_INDEX_W),
-      .WIDTH (JF_INDEX_W)
+      .DEPTH      (JF_DESCS),
+      .ADDR_W     (JF_INDEX_W),
+      .WIDTH      (JF_INDEX_W),
+      .WRITE_STAGE(1)
   ) u_free_list (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -102,6 +102,8 @@ module jf_reclaim_tb;
   longint flushed_total = 0;
   longint allocated_total = 0;
   longint outstanding = 0;
+  longint walk_reads = 0;
+  bit     read_last = 0;
   longint walk_cycles = 0;
   longint busy_cycles = 0;
   longint records_done = 0;
@@ -135,6 +137,8 @@ module jf_reclaim_tb;
     flushed_total = 0;
     allocated_total = 0;
     outstanding = 0;
+    walk_reads = 0;
+    read_last = 0;
     walk_active = 0;
     walk_pos = 0;
     aft_push_wr_count = 8'd0;
@@ -267,6 +271,12 @@ module jf_reclaim_tb;
     end
     if (rcl_free_count > rcl_dbg_held) fail("free count above held count");
 
+    // An index read in cycle c arrives in c + 1 and is on the free list from c + 2
+    if (rcl_free_count !== JF_DCOUNT_W'(walk_reads - read_last - allocated_total)) begin
+      fail($sformatf("rcl_free_count %0d, expected %0d", rcl_free_count,
+                     walk_reads - read_last - allocated_total));
+    end
+
     // Head read: only once the head arrival has issued, and only in record order
     if (rcl_head_rd_valid) begin
       if (walk_active) fail("head read while a list is being walked");
@@ -295,6 +305,8 @@ module jf_reclaim_tb;
     end
     if (rcl_head_rd_valid && rcl_walk_rd_valid) fail("head and walk reads in one cycle");
     if (rcl_head_rd_valid || rcl_walk_rd_valid) walk_cycles++;
+    read_last = rcl_head_rd_valid || rcl_walk_rd_valid;
+    if (read_last) walk_reads++;
 
     // Allocation
     if (rcl_alloc_valid && qm_rcl_alloc_ready) begin

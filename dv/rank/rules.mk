@@ -29,8 +29,8 @@ $(BUILD)/rank/small/Vjf_rank_tb: $(RANK_DEPS)
 	  $(RANK_SOURCES) $(abspath dv/rank/jf_rank_tb.cpp) \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-RECLAIM_SOURCES := dv/rank/jf_reclaim_tb.sv dv/sva/jf_reclaim_chk.sv rtl/jf_reclaim.v \
-                   rtl/jf_reclaim_fifo.v rtl/lib/jf_fifo.v rtl/lib/jf_ram_1r1w.v
+RECLAIM_SOURCES := dv/rank/jf_reclaim_tb.sv dv/sva/jf_reclaim_chk.sv dv/sva/jf_reclaim_fifo_chk.sv \
+                   rtl/jf_reclaim.v rtl/jf_reclaim_fifo.v rtl/lib/jf_fifo.v rtl/lib/jf_ram_1r1w.v
 RECLAIM_DEPS    := $(RECLAIM_SOURCES) $(wildcard rtl/include/*.vh)
 
 TESTS += reclaim_full reclaim_small

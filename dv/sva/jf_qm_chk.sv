@@ -249,6 +249,20 @@ module jf_qm_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     list_wr |-> list_count < JF_DCOUNT_W'(JF_DESCS));
 
+  // The list RAM sees registers only: the freed index taken from the decision
+  // bus a cycle earlier, the list count and the prefetch fill
+  logic [3:0] prefetch_filled;
+  assign prefetch_filled = 4'(pf_count) + 4'(list_rd_pending);
+
+  a_list_read_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_rd == (list_count != '0 &&
+      prefetch_filled + 4'(free_q_valid && prefetch_filled < 4'(PF_DEPTH)) < 4'(PF_DEPTH)));
+
+  a_list_write_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_wr == (free_q_valid && prefetch_filled >= 4'(PF_DEPTH)));
+
   a_prefetch_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pf_count <= 3'(PF_DEPTH));
 

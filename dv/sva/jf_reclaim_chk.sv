@@ -11,11 +11,13 @@ module jf_reclaim_chk (
     aft_push_rd_count,
     push_rd_seen,
     passed_records,
+    passed_any,
     record_write,
     record_count,
     record_start,
     record_size,
     walk_left,
+    walking,
     walk_count,
     fetch_valid,
     walk_index,
@@ -44,11 +46,13 @@ module jf_reclaim_chk (
   input logic [            7:0] aft_push_rd_count;
   input logic [            7:0] push_rd_seen;
   input logic [  JF_QUEUE_AW:0] passed_records;
+  input logic                   passed_any;
   input logic                   record_write;
   input logic [  JF_QUEUE_AW:0] record_count;
   input logic                   record_start;
   input logic [ JF_COUNT_W-1:0] record_size;
   input logic [ JF_COUNT_W-1:0] walk_left;
+  input logic                   walking;
   input logic [ JF_COUNT_W-1:0] walk_count;
   input logic                   fetch_valid;
   input logic [ JF_INDEX_W-1:0] walk_index;
@@ -105,6 +109,14 @@ module jf_reclaim_chk (
 
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !record_start || walk_left == '0);
+
+  // Flags kept beside their counts, so the head table and walker copy reads
+  // start from registers
+  a_walking_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) walking == (walk_left != '0));
+
+  a_passed_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) passed_any == (passed_records != '0));
 
   // ==========================================================================
   // Exactly the snapshot per record
@@ -174,11 +186,13 @@ bind jf_reclaim jf_reclaim_chk u_reclaim_chk (
     .aft_push_rd_count (aft_push_rd_count),
     .push_rd_seen      (push_rd_seen),
     .passed_records    (passed_records),
+    .passed_any        (passed_any),
     .record_write      (flush2_valid),
     .record_count      (record_count),
     .record_start      (walk_start),
     .record_size       (record_size),
     .walk_left         (walk_left),
+    .walking           (walking),
     .walk_count        (walk_count),
     .fetch_valid       (fetch_valid),
     .walk_index        (walk_index),
