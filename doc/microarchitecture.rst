@@ -258,6 +258,13 @@ when the slot is read. The recheck clears the flushing flag at its commit,
 applies a held enable, and reports the snapshot to the drop counters, so those
 counters have one update source.
 
+The head table read is decoded from registers only: the walker busy flag, the
+flag that a record has passed its stamp, the head of the record buffer and the
+recheck FIFO level. The walker copy read address is the index returned by the
+previous read, so the list is followed at one entry per cycle. That path runs
+from the read data of one RAM to the address of another within one cycle and
+cannot be registered without halving the walk rate.
+
 5.4 Registers
 -------------
 
@@ -412,3 +419,19 @@ walker free list                    rcl     32,768        15
 drop and pop counters, with copies  regs    4 x 8,192     64
 tree levels 3 to 6, nodes and heads tree    64 to 4,096   per level
 =================================== ======= ============= =============
+
+The flush records and the walker free list are RAM FIFOs (``jf_reclaim_fifo``)
+with an output buffer of three entries. A RAM read is issued whenever the
+buffer and the read in flight hold fewer than three entries and the RAM holds
+one. The RAM controls therefore come from the FIFO's own registers, and the
+consumer's pop only shifts the buffer. Three entries sustain one pop per cycle
+with the one-cycle read latency. A write goes straight into the buffer while
+the RAM part is empty and the buffer has room, and into the RAM otherwise.
+
+The walker free list registers each returned index before its RAM, because
+the index is read from the head table or the walker copy in the same cycle.
+The count includes that register, so an index read in cycle *c* is counted
+from cycle *c* + 2. The pop-filled free list of ``jf_qm`` fills its four
+prefetch registers from its RAM in the same way. Its RAM controls depend on
+the list count, the prefetch fill and the freed index, which is registered
+from the decision bus, and never on the allocation of the same cycle.

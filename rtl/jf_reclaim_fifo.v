@@ -19,8 +19,8 @@ module jf_reclaim_fifo #(
 );
 
   // verilog_format: off
-  localparam integer BUFFER_DEPTH = 3;
-  localparam [ADDR_W:0] LEVEL_ZERO = {(ADDR_W + 1) {1'b0}};
+  localparam integer    BUFFER_DEPTH = 3;
+  localparam [ADDR_W:0] LEVEL_ZERO   = {(ADDR_W + 1) {1'b0}};
   // verilog_format: on
 
   // ==========================================================================

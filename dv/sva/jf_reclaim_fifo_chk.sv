@@ -171,6 +171,15 @@ module jf_reclaim_fifo_chk #(
   a_pop_rate :
   assert property (@(posedge clk) disable iff (!rst_n) pop && count >= 2 |=> out_valid);
 
+  c_fall_through :
+  cover property (@(posedge clk) disable iff (!rst_n) expect_fall);
+
+  c_landing_beside_write :
+  cover property (@(posedge clk) disable iff (!rst_n) read_in_flight && expect_fall);
+
+  c_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) buffered == BUFFER_DEPTH);
+
 endmodule
 
 bind jf_reclaim_fifo jf_reclaim_fifo_chk #(
