@@ -22,10 +22,12 @@ module jf_ram_1r1w #(
   // ==========================================================================
 
   // verilog_format: off
-  localparam KIND_32X46  = 0;
-  localparam KIND_64X64  = 1;
-  localparam KIND_128X64 = 2;
-  localparam KIND_COUNT  = 3;
+  localparam KIND_32X46   = 0;
+  localparam KIND_64X64   = 1;
+  localparam KIND_128X64  = 2;
+  localparam KIND_COUNT   = 3;
+  localparam MAX_LANE_LOG = 2;
+  localparam NO_FIT       = 1 << 30;
   // verilog_format: on
 
   function integer kind_depth;
@@ -61,22 +63,46 @@ module jf_ram_1r1w #(
     end
   endfunction
 
-  // Smallest total macro area wins, ties go to the deeper macro
-  function integer best_kind;
+  // Total macro area of one tiling, NO_FIT where the lanes overflow a row
+  function integer tile_cost;
     input integer depth;
     input integer width;
+    input integer kind;
+    input integer lanes;
+    integer rows;
+    begin
+      rows = (depth + lanes - 1) / lanes;
+      if (lanes > 1 && lanes * width > kind_width(kind)) begin
+        tile_cost = NO_FIT;
+      end else begin
+        tile_cost = ((rows + kind_depth(kind) - 1) / kind_depth(kind)) *
+            ((width + kind_width(kind) - 1) / kind_width(kind)) * kind_area(kind);
+      end
+    end
+  endfunction
+
+  // Smallest total macro area wins, as kind plus KIND_COUNT times the log of
+  // the lanes. Among equal costs fewer lanes win, then the deeper macro, so
+  // an array is packed only where that saves area.
+  function integer best_choice;
+    input integer depth;
+    input integer width;
+    integer lane_log;
     integer kind;
     integer cost;
     integer best_cost;
+    reg     tie;
     begin
-      best_kind = 0;
-      best_cost = 0;
-      for (kind = 0; kind < KIND_COUNT; kind = kind + 1) begin
-        cost = ((depth + kind_depth(kind) - 1) / kind_depth(kind)) *
-            ((width + kind_width(kind) - 1) / kind_width(kind)) * kind_area(kind);
-        if (kind == 0 || cost <= best_cost) begin
-          best_kind = kind;
-          best_cost = cost;
+      best_choice = 0;
+      best_cost   = NO_FIT;
+      for (lane_log = 0; lane_log < MAX_LANE_LOG + 1; lane_log = lane_log + 1) begin
+        for (kind = 0; kind < KIND_COUNT; kind = kind + 1) begin
+          cost = tile_cost(depth, width, kind, 1 << lane_log);
+          tie  = (cost == best_cost) && (cost != NO_FIT) && (best_choice / KIND_COUNT == lane_log);
+          if (cost < best_cost || tie) begin
+            best_choice = lane_log * KIND_COUNT + kind;
+            best_cost   = cost;
+          end
         end
       end
     end
@@ -124,50 +150,107 @@ module jf_ram_1r1w #(
       // ======================================================================
 
       // verilog_format: off
-      localparam KIND         = best_kind(DEPTH, WIDTH);
+      localparam CHOICE       = best_choice(DEPTH, WIDTH);
+      localparam KIND         = CHOICE % KIND_COUNT;
+      localparam LANE_ADDR_W  = CHOICE / KIND_COUNT;
+      localparam LANES        = 1 << LANE_ADDR_W;
+      localparam ROW_W        = LANES * WIDTH;
+      localparam ROWS         = (DEPTH + LANES - 1) / LANES;
+      localparam ROW_ADDR_W   = ADDR_W - LANE_ADDR_W;
       localparam MACRO_DEPTH  = kind_depth(KIND);
       localparam MACRO_WIDTH  = kind_width(KIND);
       localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-      localparam BANKS        = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-      localparam SLICES       = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-      localparam BANK_W       = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;
+      localparam BANKS        = (ROWS + MACRO_DEPTH - 1) / MACRO_DEPTH;
+      localparam SLICES       = (ROW_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam BANK_W       = (ROW_ADDR_W > MACRO_ADDR_W) ? ROW_ADDR_W - MACRO_ADDR_W : 1;
       // verilog_format: on
 
+      wire [  ROW_ADDR_W-1:0] wr_row;
+      wire [  ROW_ADDR_W-1:0] rd_row;
+      wire [       ROW_W-1:0] row_wr_data = {LANES{wr_data}};
+      wire [       ROW_W-1:0] row_wr_mask;
+      wire [       ROW_W-1:0] row_rd_data;
       wire [MACRO_ADDR_W-1:0] macro_wr_addr;
       wire [MACRO_ADDR_W-1:0] macro_rd_addr;
       wire [      BANK_W-1:0] wr_bank;
       wire [      BANK_W-1:0] rd_bank;
-      wire [ BANKS*WIDTH-1:0] bank_rd_data;
+      wire [ BANKS*ROW_W-1:0] bank_rd_data;
 
-      // Address split
-      if (ADDR_W > MACRO_ADDR_W) begin : g_addr_split
-        assign macro_wr_addr = wr_addr[MACRO_ADDR_W-1:0];
-        assign macro_rd_addr = rd_addr[MACRO_ADDR_W-1:0];
-        assign wr_bank       = wr_addr[ADDR_W-1:MACRO_ADDR_W];
-        assign rd_bank       = rd_addr[ADDR_W-1:MACRO_ADDR_W];
-      end else if (ADDR_W == MACRO_ADDR_W) begin : g_addr_exact
-        assign macro_wr_addr = wr_addr;
-        assign macro_rd_addr = rd_addr;
+      // Lane split
+      if (LANES > 1) begin : g_lanes
+        wire [LANE_ADDR_W-1:0] wr_lane = wr_addr[LANE_ADDR_W-1:0];
+        wire [LANE_ADDR_W-1:0] rd_lane = rd_addr[LANE_ADDR_W-1:0];
+        wire [      ROW_W-1:0] lane_rd_data;
+
+        assign wr_row = wr_addr[ADDR_W-1:LANE_ADDR_W];
+        assign rd_row = rd_addr[ADDR_W-1:LANE_ADDR_W];
+
+        genvar lane;
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+          localparam [LANE_ADDR_W-1:0] LANE_ID = lane;
+
+          reg lane_selected_q;
+
+          // Follows the row read, like the bank select
+          always @(posedge clk) begin
+            if (rd_en) begin
+              lane_selected_q <= (rd_lane == LANE_ID);
+            end
+          end
+
+          assign row_wr_mask[lane*WIDTH+:WIDTH] = {WIDTH{wr_lane == LANE_ID}};
+          assign lane_rd_data[lane*WIDTH+:WIDTH] =
+              row_rd_data[lane*WIDTH+:WIDTH] & {WIDTH{lane_selected_q}};
+        end
+
+        // Lane mux, an OR of the lanes gated by a one-hot select
+        genvar lane_bit;
+        for (lane_bit = 0; lane_bit < WIDTH; lane_bit = lane_bit + 1) begin : g_lane_column
+          wire [LANES-1:0] column;
+
+          genvar column_lane;
+          for (column_lane = 0; column_lane < LANES; column_lane = column_lane + 1) begin : g_gather
+            assign column[column_lane] = lane_rd_data[column_lane*WIDTH+lane_bit];
+          end
+
+          assign rd_data[lane_bit] = |column;
+        end
+      end else begin : g_one_lane
+        assign wr_row      = wr_addr;
+        assign rd_row      = rd_addr;
+        assign row_wr_mask = {ROW_W{1'b1}};
+        assign rd_data     = row_rd_data;
+      end
+
+      // Row address split
+      if (ROW_ADDR_W > MACRO_ADDR_W) begin : g_addr_split
+        assign macro_wr_addr = wr_row[MACRO_ADDR_W-1:0];
+        assign macro_rd_addr = rd_row[MACRO_ADDR_W-1:0];
+        assign wr_bank       = wr_row[ROW_ADDR_W-1:MACRO_ADDR_W];
+        assign rd_bank       = rd_row[ROW_ADDR_W-1:MACRO_ADDR_W];
+      end else if (ROW_ADDR_W == MACRO_ADDR_W) begin : g_addr_exact
+        assign macro_wr_addr = wr_row;
+        assign macro_rd_addr = rd_row;
         assign wr_bank       = 1'b0;
         assign rd_bank       = 1'b0;
       end else begin : g_addr_pad
-        assign macro_wr_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
-        assign macro_rd_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+        assign macro_wr_addr = {{(MACRO_ADDR_W - ROW_ADDR_W) {1'b0}}, wr_row};
+        assign macro_rd_addr = {{(MACRO_ADDR_W - ROW_ADDR_W) {1'b0}}, rd_row};
         assign wr_bank       = 1'b0;
         assign rd_bank       = 1'b0;
       end
 
-      // Read mux, an OR of the banks gated by a one-hot select
+      // Bank mux, an OR of the banks gated by a one-hot select
       genvar bit_index;
-      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_column
+      for (bit_index = 0; bit_index < ROW_W; bit_index = bit_index + 1) begin : g_column
         wire [BANKS-1:0] column;
 
         genvar column_bank;
         for (column_bank = 0; column_bank < BANKS; column_bank = column_bank + 1) begin : g_gather
-          assign column[column_bank] = bank_rd_data[column_bank*WIDTH+bit_index];
+          assign column[column_bank] = bank_rd_data[column_bank*ROW_W+bit_index];
         end
 
-        assign rd_data[bit_index] = |column;
+        assign row_rd_data[bit_index] = |column;
       end
 
       genvar bank;
@@ -177,7 +260,7 @@ module jf_ram_1r1w #(
 
         wire             bank_wr_en = wr_en && (wr_bank == BANK_ID);
         wire             bank_rd_en = rd_en && (rd_bank == BANK_ID);
-        wire [WIDTH-1:0] bank_word;
+        wire [ROW_W-1:0] bank_word;
         reg              bank_selected_q;
 
         // Follows the bank read last, so the output holds with the macros
@@ -187,23 +270,25 @@ module jf_ram_1r1w #(
           end
         end
 
-        assign bank_rd_data[bank*WIDTH+:WIDTH] = bank_word & {WIDTH{bank_selected_q}};
+        assign bank_rd_data[bank*ROW_W+:ROW_W] = bank_word & {ROW_W{bank_selected_q}};
 
         for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
           localparam LSB = slice * MACRO_WIDTH;
-          localparam MSB = (LSB + MACRO_WIDTH > WIDTH) ? WIDTH - 1 : LSB + MACRO_WIDTH - 1;
+          localparam MSB = (LSB + MACRO_WIDTH > ROW_W) ? ROW_W - 1 : LSB + MACRO_WIDTH - 1;
           localparam USED_W = MSB - LSB + 1;
 
           wire [MACRO_WIDTH-1:0] macro_wr_data;
+          wire [MACRO_WIDTH-1:0] macro_wr_mask;
           wire [MACRO_WIDTH-1:0] macro_rd_data;
-          wire [MACRO_WIDTH-1:0] macro_wr_mask = {MACRO_WIDTH{1'b1}};
 
-          // Slice padding
+          // Slice padding, never written
           if (USED_W < MACRO_WIDTH) begin : g_data_pad
             wire [MACRO_WIDTH-USED_W-1:0] pad_unused = macro_rd_data[MACRO_WIDTH-1:USED_W];
-            assign macro_wr_data = {{(MACRO_WIDTH - USED_W) {1'b0}}, wr_data[MSB:LSB]};
+            assign macro_wr_data = {{(MACRO_WIDTH - USED_W) {1'b0}}, row_wr_data[MSB:LSB]};
+            assign macro_wr_mask = {{(MACRO_WIDTH - USED_W) {1'b0}}, row_wr_mask[MSB:LSB]};
           end else begin : g_data_full
-            assign macro_wr_data = wr_data[MSB:LSB];
+            assign macro_wr_data = row_wr_data[MSB:LSB];
+            assign macro_wr_mask = row_wr_mask[MSB:LSB];
           end
 
           assign bank_word[MSB:LSB] = macro_rd_data[USED_W-1:0];
