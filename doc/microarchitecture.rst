@@ -388,27 +388,88 @@ list
 7 Storage
 =========
 
-Every array above 4,096 bits sits behind ``jf_ram_1r1w``. The arrays of the
-shipped build are listed below. The ASAP7 netlist maps them onto
-fakeregfile macros (``JF_ASAP7_MACROS``), and ``make elab`` fails on any larger
-array outside the wrappers.
+Every array above 4,096 bits sits behind ``jf_ram_1r1w``, and smaller arrays
+stay in flip-flops. The ASAP7 netlist maps the large arrays onto fakeregfile
+macros (``JF_ASAP7_MACROS``), and ``make elab`` fails on any larger array
+outside the wrappers.
 
-=================================== ======= ============= =============
-Array                               Unit    Entries       Bits
-=================================== ======= ============= =============
-payload                             qm      32,768        30
-next words, pop copy                qm      32,768        56
-next words, walker copy             qm      32,768        15
-pop-filled free list                qm      32,768        15
-configuration                       qm      16,384        53
-enqueue state                       qm      16,384        62
-enqueue replica                     qm      16,384        42
-policy state                        rank    16,384        61
-dequeue state                       aft     16,384        44
-dequeue replica                     aft     16,384        44
-head table                          aft     16,384        15
-flush records                       rcl     16,384        30
-walker free list                    rcl     32,768        15
-drop and pop counters, with copies  regs    4 x 8,192     64
-tree levels 3 to 6, nodes and heads tree    64 to 4,096   per level
-=================================== ======= ============= =============
+7.1 Macro tiling
+----------------
+
+The wrapper tiles an array with one macro kind, in banks of the macro depth
+and slices of the macro width. Of all tilings it takes the one with the
+smallest total Liberty cell area. An array of 32 bits or less can be packed 2
+entries to a macro row, and one of 16 bits or less 4 entries (23 and 11 bits
+on the 46-bit macro). A packed entry sits in a lane of its row. The row is the
+address divided by the lane count, and the lane is the low address bits.
+Among tilings of equal area the one with fewer lanes wins, then the deeper
+macro, so an array is packed only where that saves area.
+
+A write places its data in every lane and sets the write mask (``wmask_in``)
+over its own lane only, so the other entries of the row keep their contents.
+A read fetches the whole row. The bank and the lane of the read are
+registered while ``rd_en`` is asserted and select the entry from the row in
+the next cycle, so the read latency is one cycle, as for a flip-flop array.
+On a cycle without ``rd_en`` the macros and both selects hold, so ``rd_data``
+keeps the entry last read, even when that entry is written meanwhile. A read
+and a write of the same row in one cycle return the row as it was before the
+write, whichever lanes they address.
+
+The Liberty files describe ``wmask_in`` as a write bus as wide as the data,
+with no polarity attribute. The wrapper and the simulation models take a set
+mask bit as a write, like the active-high ``wen_in`` and ``ren_in``. Macro
+bits that hold no entry are never written.
+
+``jf_ram_1rw`` wraps the one-port fakeram7 macros, which have no write mask.
+A lane write would need its row read first, which one port cannot do in the
+cycle of the write, so that wrapper never packs. No array of the shipped
+build uses it.
+
+7.2 Arrays
+----------
+
+The arrays of the shipped build and their macros are listed below. The last
+column gives the macros that the array would take with one entry per row.
+Every macro is a ``fakeregfile_128x64`` except the ten ``fakeregfile_32x46``
+of tree level 3. The counts were taken by Yosys at commit 6d93d80 from the
+full build with ``JF_ASAP7_MACROS``, elaborated as ``make elab`` does but
+with the hierarchy kept. Their sum is the macro count of
+``build/elab/full.stat`` from ``make elab`` at the same commit.
+
+=================================== ====== ============ ========= ===== ======= ===========
+Array                               Unit   Entries      Bits      Lanes Macros  One per row
+=================================== ====== ============ ========= ===== ======= ===========
+payload                             qm     32,768       30        2     128     256
+next words, pop copy                qm     32,768       56        1     256     256
+next words, walker copy             qm     32,768       15        4     64      256
+pop-filled free list                qm     32,768       15        4     64      256
+configuration                       qm     16,384       53        1     128     128
+enqueue state                       qm     16,384       62        1     128     128
+enqueue replica                     qm     16,384       42        1     128     128
+policy state                        rank   16,384       61        1     128     128
+dequeue state                       aft    16,384       44        1     128     128
+dequeue replica                     aft    16,384       44        1     128     128
+head table                          aft    16,384       15        4     32      128
+flush records                       rcl    16,384       30        2     64      128
+walker free list                    rcl    32,768       15        4     64      256
+drop and pop counters, with copies  regs   4 x 8,192    64        1     4 x 64  4 x 64
+tree levels 3 to 6, nodes and heads tree   64 to 4,096  per level 1     186     186
+=================================== ====== ============ ========= ===== ======= ===========
+
+The macros of each unit are listed below, from a Yosys run on the unit alone
+at the same commit, and they match the table above. With the Liberty areas of
+275.188 um2 (128x64) and 82.413 um2 (32x46), packing lowers the macro area of
+the block from 753,738 um2 to 515,976 um2.
+
+=========== ======= ===========
+Unit        Macros  One per row
+=========== ======= ===========
+jf_qm       896     1,408
+jf_rank     128     128
+jf_aft      288     384
+jf_tree     186     186
+jf_reclaim  128     384
+jf_regs     256     256
+jf_deq      0       0
+total       1,882   2,746
+=========== ======= ===========

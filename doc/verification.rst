@@ -764,10 +764,31 @@ regs_small_a       small  seed 2, 4     the same
                           episodes
 regs_small_b       small  seed 3, 4     the same
                           episodes
-ram_array          array  40,000 cycles 17 shapes of both RAM wrappers against
+ram_array          array  40,000 cycles 24 shapes of both RAM wrappers against
                                         reference arrays, behavioral RAMs
-ram_macro          macro  40,000 cycles the same, tiled onto the macro models
+ram_macro          macro  40,000 cycles the same, tiled onto the macro models,
+                                        8 shapes packed 2 or 4 entries to a row
 ================== ====== ============= ==========================================
+
+The RAM testbench compares ``rd_data`` with its reference array in every
+cycle after a read of a written entry, so a cycle without ``rd_en`` must hold
+the entry last read. Random reads and writes cluster on a few neighbouring
+addresses, and short phases write consecutive addresses while reads trail a
+few addresses behind. Each shape that the macro build packs must meet each
+of the events below at least 200 times, in both builds, counted by rows of its
+lane count. In the macro build every shape must also be tiled with the lanes
+and the macro count that its table entry gives, which were worked out from
+the Liberty areas.
+
+============================ =================================================
+Event                        Cycle
+============================ =================================================
+row collision                a read and a write of two entries of one row
+row write pair               a write to another entry of the row written in
+                             the cycle before
+write under a held read      a write to the row of the entry last read, in a
+                             cycle without ``rd_en``
+============================ =================================================
 
 5 Cover points
 ==============
