@@ -98,7 +98,6 @@ module jf_tree (
   // ==========================================================================
 
   reg         ready_q;
-  reg         sp_mode_q;
   reg         young_q;
   reg         second_child_q;
   reg  [15:0] count_q;
@@ -171,7 +170,7 @@ module jf_tree (
   jf_tree_ff u_ff (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .sp_mode_q           (sp_mode_q),
+      .sp_mode             (tree_sp_mode),
       .op_fire             (op_fire),
       .is_push             (is_push),
       .is_pop              (is_pop),
@@ -324,7 +323,7 @@ module jf_tree (
       ) u_level (
           .clk               (clk),
           .rst_n             (rst_n),
-          .sp_mode           (sp_mode_q),
+          .sp_mode           (tree_sp_mode),
           .issue_kind        (upper_kind),
           .issue_node        (upper_node),
           .issue_count       (upper_count),
@@ -369,7 +368,9 @@ module jf_tree (
   jf_tree_ahead #(
       .LEVELS(RAM_LEVELS)
   ) u_ahead (
-      .sp_mode             (sp_mode_q),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sp_mode             (tree_sp_mode),
       .kind                (ahead_kind),
       .par                 (ahead_parent),
       .node_valid          (ahead_valid),
@@ -433,8 +434,20 @@ module jf_tree (
   // Root outputs
   // ==========================================================================
 
+  reg  sp_mode_q;
   wire child_lt_second;
 
+  // Policy copy of the root outputs. Every level and every forwarding level
+  // registers its own copy too, and keep stops synthesis from merging them,
+  // so that no one flip-flop drives the comparators of the whole tree.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_mode_q <= 1'b0;
+    end else begin
+      sp_mode_q <= tree_sp_mode;
+    end
+  end
 
   jf_tree_cmp u_second_cmp (
       .sp_mode(sp_mode_q),
@@ -474,14 +487,12 @@ module jf_tree (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q        <= 1'b0;
-      sp_mode_q      <= 1'b0;
       young_q        <= 1'b0;
       second_child_q <= 1'b0;
       count_q        <= 16'd0;
       empty_q        <= 1'b1;
     end else begin
       ready_q        <= 1'b1;
-      sp_mode_q      <= tree_sp_mode;
       young_q        <= young_next;
       second_child_q <= second_child_next;
       if (op_fire && is_push) begin

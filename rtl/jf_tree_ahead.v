@@ -5,6 +5,8 @@
 module jf_tree_ahead #(
     parameter LEVELS = 4
 ) (
+    clk,
+    rst_n,
     sp_mode,
     kind,
     par,
@@ -44,6 +46,8 @@ module jf_tree_ahead #(
   // verilog_format: on
 
   // verilog_format: off
+  input  wire                         clk;
+  input  wire                         rst_n;
   input  wire                         sp_mode;
   input  wire [   LEVELS*JF_OP_W-1:0] kind;
   input  wire [           LEVELS-1:0] par;
@@ -95,6 +99,31 @@ module jf_tree_ahead #(
   endgenerate
 
   // ==========================================================================
+  // Policy copies
+  // ==========================================================================
+
+  // One register per level drives the compares of that level's entries and
+  // candidates, kept through synthesis
+  wire [LEVELS-1:0] level_sp_mode;
+
+  generate
+    for (l = 0; l < LEVELS; l = l + 1) begin : g_mode
+      reg sp_mode_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sp_mode_q <= 1'b0;
+        end else begin
+          sp_mode_q <= sp_mode;
+        end
+      end
+
+      assign level_sp_mode[l] = sp_mode_q;
+    end
+  endgenerate
+
+  // ==========================================================================
   // Compares
   // ==========================================================================
 
@@ -113,7 +142,7 @@ module jf_tree_ahead #(
   generate
     for (l = 0; l < LEVELS; l = l + 1) begin : g_cmp
       jf_tree_cmp u_entry_head (
-          .sp_mode(sp_mode),
+          .sp_mode(level_sp_mode[l]),
           .a_key  (entry[l*EW+KEY_LSB+:JF_KEY_W]),
           .a_clamp(clamp[l*JF_CLAMP_W+:JF_CLAMP_W]),
           .b_key  (candidate[(4*l+HEAD)*EW+KEY_LSB+:JF_KEY_W]),
@@ -121,7 +150,7 @@ module jf_tree_ahead #(
       );
 
       jf_tree_cmp u_entry_next (
-          .sp_mode(sp_mode),
+          .sp_mode(level_sp_mode[l]),
           .a_key  (entry[l*EW+KEY_LSB+:JF_KEY_W]),
           .a_clamp(clamp[l*JF_CLAMP_W+:JF_CLAMP_W]),
           .b_key  (candidate[(4*l+NEXT)*EW+KEY_LSB+:JF_KEY_W]),
@@ -131,7 +160,7 @@ module jf_tree_ahead #(
       for (c = 0; c < CANDIDATES; c = c + 1) begin : g_deeper
         if ((c == 4 * l + ROW) || (c >= 4 * (l + 1))) begin : g_pair
           jf_tree_cmp u_entry_candidate (
-              .sp_mode(sp_mode),
+              .sp_mode(level_sp_mode[l]),
               .a_key  (entry[l*EW+KEY_LSB+:JF_KEY_W]),
               .a_clamp(clamp[l*JF_CLAMP_W+:JF_CLAMP_W]),
               .b_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
@@ -142,7 +171,7 @@ module jf_tree_ahead #(
           assign candidate_lt_slot[(l*CANDIDATES+c)*W] = 1'b0;
           for (s = 1; s < W; s = s + 1) begin : g_slot
             jf_tree_cmp u_candidate_slot (
-                .sp_mode(sp_mode),
+                .sp_mode(level_sp_mode[l]),
                 .a_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
                 .a_clamp(JF_CLAMP_NONE),
                 .b_key  (node_entry[(l*W+s)*EW+KEY_LSB+:JF_KEY_W]),
@@ -163,13 +192,13 @@ module jf_tree_ahead #(
     for (c = 0; c < CANDIDATES; c = c + 1) begin : g_ff_cmp
       wire [JF_CLASS_W-1:0] candidate_class = candidate[c*EW+KEY_LSB+JF_SPKEY_CLASS_LSB+:JF_CLASS_W];
 
-      assign ff_push_same_candidate[c] = !sp_mode ||
+      assign ff_push_same_candidate[c] = !level_sp_mode[c/4] ||
           (ff_push_key[JF_SPKEY_CLASS_LSB+:JF_CLASS_W] == candidate_class);
-      assign ff_refill_same_candidate[c] = !sp_mode ||
+      assign ff_refill_same_candidate[c] = !level_sp_mode[c/4] ||
           (ff_refill_key[JF_SPKEY_CLASS_LSB+:JF_CLASS_W] == candidate_class);
 
       jf_tree_cmp u_ff_push_candidate (
-          .sp_mode(sp_mode),
+          .sp_mode(level_sp_mode[c/4]),
           .a_key  (ff_push_key),
           .a_clamp(JF_CLAMP_NONE),
           .b_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
@@ -177,7 +206,7 @@ module jf_tree_ahead #(
       );
 
       jf_tree_cmp u_ff_refill_candidate (
-          .sp_mode(sp_mode),
+          .sp_mode(level_sp_mode[c/4]),
           .a_key  (ff_refill_key),
           .a_clamp(JF_CLAMP_NONE),
           .b_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
@@ -186,7 +215,7 @@ module jf_tree_ahead #(
 
       for (s = 0; s < W; s = s + 1) begin : g_slot
         jf_tree_cmp u_candidate_ff (
-            .sp_mode(sp_mode),
+            .sp_mode(level_sp_mode[c/4]),
             .a_key  (candidate[c*EW+KEY_LSB+:JF_KEY_W]),
             .a_clamp(JF_CLAMP_NONE),
             .b_key  (ff_slot_key[s*JF_KEY_W+:JF_KEY_W]),

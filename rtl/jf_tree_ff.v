@@ -5,7 +5,7 @@
 module jf_tree_ff (
     clk,
     rst_n,
-    sp_mode_q,
+    sp_mode,
     op_fire,
     is_push,
     is_pop,
@@ -107,7 +107,7 @@ module jf_tree_ff (
   // verilog_format: off
   input  wire                          clk;
   input  wire                          rst_n;
-  input  wire                          sp_mode_q;
+  input  wire                          sp_mode;
   input  wire                          op_fire;
   input  wire                          is_push;
   input  wire                          is_pop;
@@ -245,6 +245,18 @@ module jf_tree_ff (
       // ------------------------------------------------------------------------
       // Compares
       // ------------------------------------------------------------------------
+
+      // Policy copy of this level, kept through synthesis
+      reg sp_mode_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sp_mode_q <= 1'b0;
+        end else begin
+          sp_mode_q <= sp_mode;
+        end
+      end
 
       wire [EW-1:0] refill;
       wire          refill_valid;

@@ -237,11 +237,23 @@ module jf_tree_level #(
   assign refill       = ahead_refill;
   assign refill_valid = !LEAF && (child_count[head_tag*CNT_W+:CNT_W] != {CNT_W{1'b0}});
 
+  // Policy copy of this level, kept through synthesis
+  reg sp_mode_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_mode_q <= 1'b0;
+    end else begin
+      sp_mode_q <= sp_mode;
+    end
+  end
+
   genvar i;
   generate
     for (i = 0; i < W; i = i + 1) begin : g_cmp
       jf_tree_cmp u_x_cmp (
-          .sp_mode(sp_mode),
+          .sp_mode(sp_mode_q),
           .a_key  (stage_entry[KEY_LSB+:JF_KEY_W]),
           .a_clamp(stage_clamp),
           .b_key  (slot_entry[i*EW+KEY_LSB+:JF_KEY_W]),
