@@ -436,6 +436,16 @@ module jf_tree_ff (
       wire [     W-1:0] update_valid;
       wire [  W*TW-1:0] update_tag;
       wire [  W*CW-1:0] update_count;
+      wire [  W*EW-1:0] base_entry;
+      wire [     W-1:0] base_valid;
+      wire [  W*TW-1:0] base_tag;
+      wire              base_first;
+      wire [     W-1:0] fill_remove;
+      wire [  W*EW-1:0] fill_entry;
+      wire [     W-1:0] fill_valid;
+      wire [  W*TW-1:0] fill_tag;
+      wire              fill_first;
+      wire              take_refill;
       wire [  W*EW-1:0] new_entry;
       wire [     W-1:0] new_valid;
       wire [  W*TW-1:0] new_tag;
@@ -477,9 +487,6 @@ module jf_tree_ff (
             if (k == 1) begin
               insert_entry = g_ff[0].head_entries[EW-1:0];
             end
-          end else if (down) begin
-            insert_entry = refill;
-            insert_after = ~refill_lt;
           end else if (is_pop) begin
             insert_valid = 1'b0;
           end
@@ -507,11 +514,41 @@ module jf_tree_ff (
           .insert_valid    (insert_valid),
           .insert_front    (insert_front),
           .insert_after    (insert_after),
-          .out_entry       (new_entry),
-          .out_valid       (new_valid),
-          .out_tag         (new_tag),
-          .out_insert_first(insert_first)
+          .out_entry       (base_entry),
+          .out_valid       (base_valid),
+          .out_tag         (base_tag),
+          .out_insert_first(base_first)
       );
+
+      // The node is also updated as if it takes the refill, and the refill
+      // decision picks the result, because at the last level that decision
+      // comes from the forwarded-head select after every other input.
+      assign fill_remove = hole ? hole_slot : {W{1'b0}};
+      assign take_refill = !is_push && !young_before && down;
+
+      jf_tree_node #(
+          .WAYS   (W),
+          .ENTRY_W(EW),
+          .TAG_W  (TW)
+      ) u_fill_node (
+          .in_entry        (head_entries),
+          .in_valid        (head_valid),
+          .in_tag          (head_slot_tag),
+          .remove          (fill_remove),
+          .insert_entry    (refill),
+          .insert_valid    (1'b1),
+          .insert_front    (1'b0),
+          .insert_after    (~refill_lt),
+          .out_entry       (fill_entry),
+          .out_valid       (fill_valid),
+          .out_tag         (fill_tag),
+          .out_insert_first(fill_first)
+      );
+
+      assign new_entry    = take_refill ? fill_entry : base_entry;
+      assign new_valid    = take_refill ? fill_valid : base_valid;
+      assign new_tag      = take_refill ? fill_tag : base_tag;
+      assign insert_first = take_refill ? fill_first : base_first;
 
       jf_tree_argmin #(
           .WAYS (W),
