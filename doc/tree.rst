@@ -79,11 +79,14 @@ whatever its array holds. Flip-flop state is reset.
 ---------
 
 Keys are ordered as in the interface specification, section 5.1, and
-``tree_sp_mode`` is registered once inside the tree, because the policy only
-changes while the tree is empty. The inserted key is compared before the
-clamp, and its clamp outcome overrides the result late in the cycle. A LOW key
-sorts ahead of and a HIGH key behind every entry of its class. A new entry
-sorts behind entries with an equal key.
+``tree_sp_mode`` is registered inside the tree, because the policy only
+changes while the tree is empty. Each flip-flop level, each RAM level, each
+level of ``jf_tree_ahead`` and the root outputs have their own copy of that
+register, so that no one flip-flop drives every comparator. The copies carry
+the ``keep`` attribute, because synthesis would otherwise merge them into one.
+The inserted key is compared before the clamp, and its clamp outcome overrides
+the result late in the cycle. A LOW key sorts ahead of and a HIGH key behind
+every entry of its class. A new entry sorts behind entries with an equal key.
 
 A PUSH compares ``tree_op_push_key``. A POP or REPLACE may insert the waiting
 head arrival or the refill, and the tracker knows which only late in the
@@ -228,9 +231,10 @@ units         -107.8     +61.2      -107.8     rank window register, clamp, seri
                                                live count in ``jf_rank``
 ============= ========== ========== ========== ====================================
 
-The clock is missed only when every unit is mapped as one module. Replicating
-the SP mode register per tree level, and a balanced form of the chain in
-``jf_aft``, are the next changes and have not been made.
+The clock is missed only when every unit is mapped as one module. The SP mode
+register has since been copied per level (section 2.1), which ``make synth``
+has not yet timed. A balanced form of the chain in ``jf_aft`` is the next
+change and has not been made.
 
 The paths into the flip-flop levels share one tail. The inserted key is
 compared with the forwarded heads (about 350 ps), the head is selected (about
@@ -242,3 +246,8 @@ after the select. The SRPT refill key arrives last, because its low 15 bits
 come out of the three-operand backlog sum behind the payload read. The margin
 of about a tenth of the period that wires will need is therefore not yet
 reached on these paths.
+
+Since these figures were measured, every flip-flop level also updates its node
+as if the node takes the refill, and the refill decision selects between the
+two results, so the node update no longer follows the decision. ``make synth``
+has not yet timed this form.
