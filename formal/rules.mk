@@ -13,15 +13,22 @@ FORMAL_INC  := rtl/include/jf_params.vh rtl/include/jf_defs.vh
 
 # Each .sby file checks its properties in groups, one task per group, so that
 # no job comes near the time limit when the machine carries other load.
-# Longest jobs first (times of one make formal run), so that the short ones
-# fill in behind them
-FORMAL_JOBS := tree_preload_sp tree_deep_cover_host pifo_preload_window tree_deep_sp_ram_nodes \
-               tree_deep_sp_order pifo_preload_heap tree_preload_host tree_deep_host_ram_nodes \
-               tree_deep_cover_sp pifo_preload_nodes pifo_window pifo_heap pifo_preload_queues \
-               tree_deep_sp_ff_nodes pifo_nodes pifo_preload_accounting tree_deep_host_order \
-               pifo_queues pifo_preload_generations tree_deep_host_ff_nodes pifo_generations \
-               tree_host pifo_accounting tree_sp tree_deep_sp_outputs tree_deep_host_outputs \
-               pifo_cover pifo_preload_cover tree_cover_sp tree_cover_host
+# Longest jobs first, by solver time in a make formal run, so that the short
+# ones fill in behind them
+FORMAL_JOBS := tree_deep_cover_host tree_preload_sp pifo_preload_window tree_deep_sp_ram_nodes \
+               pifo_queues pifo_preload_generations pifo_preload_queues tree_deep_sp_order \
+               pifo_window tree_deep_host_ram_nodes pifo_preload_heap tree_deep_host_order \
+               tree_preload_host pifo_nodes pifo_preload_nodes pifo_preload_accounting \
+               pifo_generations pifo_accounting tree_deep_cover_sp pifo_heap \
+               tree_deep_host_ff_nodes tree_host tree_deep_sp_ff_nodes tree_sp \
+               tree_deep_sp_outputs tree_deep_host_outputs pifo_cover pifo_preload_cover \
+               tree_cover_sp tree_cover_host
+
+# The time limit of a job is wall time, so jobs must not crowd each other
+# off the cores. At most 4 run at once whatever JOBS is, and none starts
+# while the machine has as many runnable processes as cores.
+FORMAL_PARALLEL ?= $(shell n=$(JOBS); echo $$((n < 4 ? n : 4)))
+FORMAL_LOAD     ?= $(shell nproc)
 
 # Job names of the tasks of one .sby file: prefix, file, tasks
 formal_tasks = $(foreach t,$(3),$(eval formal_sby_$(1)_$(t) := $(2))$(eval formal_task_$(1)_$(t) := $(t)))
@@ -48,7 +55,7 @@ formal-run: $(foreach j,$(FORMAL_JOBS),$(FORMAL_DIR)/$(j).pass)
 
 formal:
 	@rm -f $(FORMAL_DIR)/*.pass
-	@$(MAKE) --no-print-directory -k -j $(JOBS) formal-run || true
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_PARALLEL) -l $(FORMAL_LOAD) formal-run || true
 	@passed=0; for j in $(FORMAL_JOBS); do \
 	  if [ -f $(FORMAL_DIR)/$$j.pass ]; then passed=$$((passed + 1)); else echo "FAIL formal $$j"; fi; \
 	done; \
