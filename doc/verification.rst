@@ -1291,7 +1291,9 @@ time-out (600 seconds per job) all fail the target. A job also fails when its
 ``.sby`` file gives no depth, or when ``abc bmc3`` reports fewer frames than
 the depth, because bmc3 ends with PASS after a resource limit too. The target prints the
 depth of every job as it starts and ends with the line
-``formal: N of N jobs passed``. ``JOBS`` sets how many jobs run at once.
+``formal: N of N jobs passed``. At most four jobs run at once, or ``JOBS``
+if it is smaller, longest first, and no job starts while the machine is
+loaded (section 11.3).
 
 11.1 Configurations
 -------------------
@@ -1470,6 +1472,40 @@ passed, the whole target took 40 min 12 s, and the longest jobs were
 tree_preload_sp and tree_deep_cover_host (144 s each), a quarter of the
 600-second limit. The target was not timed with ``JOBS=8``, as continuous
 integration runs it, in which the jobs share the machine.
+
+The time limit is wall time, so a job that shares its core with other
+processes reaches it sooner. In one ``make formal JOBS=4`` run at commit
+5f6fd30, beside two place-and-route runs and other builds, the load average
+of the 8 cores rose from 5 to about 22. Every job passed, the target took
+20 min 56 s, and the wall time of a job was 1.3 to 3.6 times its process
+time (the CPU time that SymbiYosys reports for its tools), more as the load
+rose. The jobs with the longest process or wall time are listed below.
+
+======================== ============ ========
+Job                      Process (s)  Wall (s)
+======================== ============ ========
+tree_deep_cover_host     134          227
+tree_preload_sp          120          223
+pifo_preload_window      117          194
+tree_deep_sp_ram_nodes   106          192
+pifo_queues              93           269
+tree_deep_host_order     83           278
+======================== ============ ========
+
+Two jobs had reached the limit in an earlier run of the continuous
+integration script with ``JOBS=8`` on a loaded machine. The target therefore
+runs at most four jobs at once whatever ``JOBS`` is (``FORMAL_PARALLEL``),
+and it passes ``-l`` with the number of cores (``FORMAL_LOAD``) to make,
+which then starts no job while that many processes are runnable on the
+machine. A loaded machine takes the jobs one at a time, so the target takes
+longer but no job has to share its core with the others. The jobs start in
+order of their process time in the run above, longest first, so the short
+ones fill in at the end. The longest process time leaves the limit 4.5 times
+its length for load that arrives after a job has started. The schedule was
+checked with a stand-in for SymbiYosys that sleeps for 2 s. It ran four jobs
+at a time with ``JOBS=8 FORMAL_LOAD=100``, and one at a time with ``JOBS=8``
+while the load average was about 20. A whole ``make formal`` run with this
+schedule has not been timed.
 
 The slowest jobs from before the block harness drove its reset and before
 the deep tree node group was split are compared below with that run. Their

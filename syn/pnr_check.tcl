@@ -16,7 +16,7 @@ proc figure {name value test} {
 }
 
 # Smallest slack over the path groups of a slack_only report
-proc worst_slack {args} {
+proc group_slack {args} {
   sta::with_output_to_variable text [list report_check_types {*}$args -format slack_only]
   set worst -
   foreach {line slack} [regexp -all -inline -line {^\S+\s+(-?[0-9.]+)$} $text] {
@@ -50,8 +50,8 @@ proc run_checks {} {
   figure "check_setup passed" $clean "== 1"
 
   foreach corner {WC BC} {
-    figure "$corner setup slack (ps)" [worst_slack -scenes $corner -max_delay -recovery] ">= 0"
-    figure "$corner hold slack (ps)" [worst_slack -scenes $corner -min_delay -removal] ">= 0"
+    figure "$corner setup slack (ps)" [group_slack -scenes $corner -max_delay -recovery] ">= 0"
+    figure "$corner hold slack (ps)" [group_slack -scenes $corner -min_delay -removal] ">= 0"
   }
 }
 
