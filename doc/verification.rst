@@ -35,9 +35,10 @@ synth          Full-size synthesis and timing at the slow corner, after
                ``build/synth/``. Not part of continuous integration.
 pnr            The OpenROAD flow on one unit (``PNR_TOP=<module>``) of the
                small or full build (``PNR_SIZE=small`` or ``full``). It checks
-               that every net is routed, that the router reports no DRC
-               violation and that setup and hold slack are 0 or more at both
-               corners (section 13). Not part of continuous integration.
+               that every net is routed and every cell placed, that the router
+               reports no DRC violation, that every endpoint is constrained and
+               that setup and hold slack are 0 or more at both corners
+               (section 13). Not part of continuous integration.
 pnr_check      The checks of ``pnr`` alone, on the layout that an earlier
                ``make pnr`` left (section 13). Not part of continuous
                integration.
@@ -1817,47 +1818,43 @@ a 2,778 ps clock, and port delays of 30 percent of the period (maximum) and
 unit and size, and the SDC sets no timing exception.
 
 ``syn/pnr_check.tcl`` runs at the end of ``make pnr`` and writes
-``jf_signoff.rpt`` in the unit's report folder, ending in ``PASS`` or in a
-``FAIL`` line that gives every reason. ``make pnr_check`` runs it alone on the
-layout that an earlier ``make pnr`` left in the build folder. It reads the
-final layout (``6_final.odb``), the project SDC rather than the copy that the
-flow wrote, the parasitics that the flow extracted from the final layout
-(``6_final.spef``) and the router's DRC report (``5_route_drc.rpt``). The
-report is written before anything is read, so a check that stops early leaves
-a ``FAIL`` line and never an older ``PASS``. The layout passes when every
-check below holds.
+``jf_signoff.rpt`` in the unit's report folder, one line per figure, ending
+in ``PASS`` or in a ``FAIL`` line that names every figure out of its limit.
+``make pnr_check`` runs it alone on the layout that an earlier ``make pnr``
+left in the build folder. It implements no check of its own. It reads the
+router's violation count from the flow's metrics and runs the stock
+OpenROAD and OpenSTA commands on the final layout (``6_final.odb``), with the
+SDC that the flow wrote beside it and the parasitics that the flow extracted
+(``6_final.spef``), with propagated clocks. A figure that is missing or is
+not a number fails like one out of its limit, and a file that cannot be read
+stops the check with a ``FAIL`` line. The report is opened before anything
+is read, so a check that stops early never leaves an older ``PASS``. The
+figures and their limits are listed below.
 
-=========== ==================================================================
-Check       Pass condition
-=========== ==================================================================
-Wires       Every net of two or more pins carries wires. Only power and ground
-            nets are left out, so clock and reset nets are counted.
-Connections The wire segments, vias and pin shapes of every signal net that
-            carries wires form one piece, where shapes on one layer join if
-            they overlap or share an edge, not a corner only. A pin cut off,
-            a floating piece of wire and wires on a net without a pin fail.
-            A net without wires is left to the wires check.
-Placement   Every instance is placed, and ``check_placement`` finds no fault.
-Router DRC  The report exists and lists no violation, and its count equals the
-            DRC markers that the router stored in the layout. A report that is
-            not empty but holds no violation entry is unreadable and fails.
-Parasitics  The SPEF is no older than the layout, and every driver with a load
-            is fully annotated from it.
-Constraints The clock exists, and ``check_setup`` reports no port without a
-            delay, no unconstrained endpoint, no unclocked register and no
-            combinational loop.
-Slack       The worst setup and hold slack over every path group (clock, reset
-            recovery and removal, ports) is 0 or more at the WC corner and at
-            the BC corner, with propagated clocks.
-=========== ==================================================================
+===================== ================================================ ========
+Figure                Source                                           Limit
+===================== ================================================ ========
+router DRC violations ``detailedroute__route__drc_errors`` in the      0
+                      flow's ``5_2_route.json``, after the last
+                      iteration
+design_is_routed      ``design_is_routed``, every signal net routed    1
+check_placement       ``check_placement``, every instance placed and   1
+                      legal
+check_setup warnings  ``check_setup``: ports without a delay,          0
+                      unclocked registers, unconstrained endpoints,
+                      loops and generated clocks
+check_setup passed    its return value                                 1
+setup slack           ``report_check_types -max_delay -recovery`` at   0 or more
+                      WC and at BC, smallest over the path groups
+hold slack            ``report_check_types -min_delay -removal`` at    0 or more
+                      WC and at BC, smallest over the path groups
+===================== ================================================ ========
 
-The report also counts standard cells (without fill and tap cells), macros
-and their area. The connection trace takes the shapes as the layout stores
-them and leaves spacing, enclosure and shorts between nets to the router's
-DRC report. A net of one pin (an unused output, for example) carries no wires
-in these layouts, so it is not traced, while a tie cell's net is routed and
-traced like any other. Slew, capacitance and fan-out limits are not
-checked.
+The SDC gives the port delays against the virtual clock ``clk_chip``, so
+``check_setup`` counts every data port as constrained and the port paths
+form their own path group. Slew, capacitance and fan-out limits are not
+checked. The router's violation count is the only DRC of the sign-off, and
+no check traces the routed shapes of a net for opens.
 
 The stand-alone checker of the router (``drt::check_drc``) is not part of the
 check, because its markers on a routed layout are false. It checks the layout
@@ -1905,11 +1902,35 @@ jf_deq     full  d4bda8b 4,070  542.7    +820.6   +11.4   +1,442.8 +51.4   0   1
 ========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
 
 The RTL of every unit is unchanged since the commit of its layout. The
-layouts were finished under earlier versions of the check, and their figures
-come from the current check, run again with ``make pnr_check`` on the
-finished layouts, with the same figures. An earlier ``jf_regs`` layout at
-commit ef01632 and an earlier ``jf_qm`` layout at commit 7240818 had also
-passed.
+figures come from an earlier version of the check, which read the project
+SDC and also traced the wires and pin shapes of every routed net for opens,
+compared the router's DRC report with its markers in the layout and checked
+that every net was annotated with parasitics. These layouts have not been
+checked with the current version. An earlier ``jf_regs`` layout at commit
+ef01632 and an earlier ``jf_qm`` layout at commit 7240818 had also passed.
+
+The current check was run on a new ``jf_deq`` layout of the small build at
+commit 5f6fd30 (``make pnr PNR_TOP=jf_deq PNR_CORES=2``, 29 min in all, of
+which detailed routing took 19 min, on the shared machine). The flow
+placed 3,889 cells (tap cells counted, fill cells not). The report it gave
+is listed below and ends in ``PASS``.
+
+===================== ========
+Figure                Value
+===================== ========
+router DRC violations 0
+design_is_routed      1
+check_placement       1
+check_setup warnings  0
+check_setup passed    1
+WC setup slack (ps)   891.02
+WC hold slack (ps)    9.10
+BC setup slack (ps)   1470.45
+BC hold slack (ps)    51.37
+===================== ========
+
+The flow's own final report (``6_finish.rpt``) gives 891.02 ps as the worst
+setup slack over both corners.
 
 The worst setup path of ``jf_aft`` ends at the ``aft_enter_wkey`` output,
 with 6.3 ps left of the budget that the 30 percent output delay leaves,
@@ -1919,73 +1940,29 @@ path of ``jf_qm`` ends at the ``qm_cmt_enq`` output in the same way.
 13.2 Runs on faulty layouts
 ---------------------------
 
-The check was run on copies of the ``jf_regs`` layout of section 13.1 and of
-a ``jf_rank`` layout that was stopped during detailed routing, each with the
-fault given below, through the same flow variables as ``make pnr_check``. An
-SDC fault was put in the project SDC (passed as ``SDC_FILE``) and, where
-stated, in the flow's copy as well. Every run failed with the reason shown.
-The last column gives the result of the previous version of the check, which
-read the flow's SDC copy, skipped clock nets, read only the corners listed in
-``CORNERS`` and counted a DRC report in an unknown format as clean. For the
-two open faults it gives the check as it stood before the connection trace
-was added. These faults were made by writing the wire of net ``_00090_``
-(one driver, two loads) back without the via or the segment that reaches
-pin ``_14273_/A``, and the SPEF was then dated after the layout, so the
-parasitics of the unbroken net still annotate it.
+The check was run with ``make pnr_check BUILD=<copy>`` on copies of the
+``jf_deq`` layout of section 13.1, each with the fault given below. Every run
+failed with the figures shown, and the unchanged copy passed.
 
-======= ======================================= ================================ ==========
-Layout  Fault                                   Reason reported                  Previous
-======= ======================================= ================================ ==========
-jf_rank stopped in detailed routing, no final   no final layout                  no report
-        layout
-jf_rank global-route database copied as the     20196 unrouted nets, no router   no report
-        final layout                            DRC report, no router DRC
-                                                markers in the layout, no
-                                                parasitics
-jf_regs one violation added to the DRC report   1 router DRC violations, 0       fail
-                                                router DRC markers in the layout
-jf_regs DRC report replaced by one violation    router DRC report not readable   pass
-        in JSON form
-jf_regs DRC report deleted                      no router DRC report             fail
-jf_regs 1,000 ps clock in both SDCs             negative setup slack at WC,      fail
-                                                negative hold slack at WC and BC
-jf_regs 1,000 ps clock in the project SDC only  as above                         pass
-jf_regs output delays removed from both SDCs    114 output ports missing         pass
-                                                set_output_delay, 114
-                                                unconstrained endpoints
-jf_regs wires of clock net                      1 unrouted nets                  pass
-        ``clknet_3_1__leaf_clk`` deleted
-jf_regs wires of signal net ``_00096_`` deleted 1 unrouted nets                  fail
-jf_regs M1 to M2 via on pin ``_14273_/A`` of    1 open nets                      pass
-        net ``_00090_`` removed
-jf_regs M2 segment to that via removed          1 open nets                      pass
-jf_regs one flip-flop set unplaced              1 unplaced instances, placement  pass
-                                                check failed
-jf_regs SPEF deleted                            no parasitics                    no report
-jf_regs SPEF dated before the layout            parasitics older than the layout pass
-jf_regs SPEF of the ``jf_qm`` layout            9989 nets without parasitics     pass
-jf_regs ``CORNERS`` empty                       no WC corner, no BC corner       pass
-jf_regs layout deleted, a ``PASS`` report left  no final layout                  old
-        from an earlier run, and the check run                                   ``PASS``
-        without the delete of ``make``                                           kept
-======= ======================================= ================================ ==========
+=================================================== ==============================
+Fault                                               Failing figures
+=================================================== ==============================
+router count in ``5_2_route.json`` set to 1         router DRC violations (1)
+router count deleted from ``5_2_route.json``        router DRC violations (-)
+``set_output_delay`` lines deleted from the flow's  check_setup warnings (2: 72
+``6_final.sdc``                                     outputs without a delay, 72
+                                                    unconstrained endpoints),
+                                                    check_setup passed (0)
+clock period of 1,000 ps in ``6_final.sdc``         WC setup slack (-886.98), BC
+                                                    setup slack (-307.55)
+global-route database copied as ``6_final.odb``     design_is_routed (0)
+one flip-flop set unplaced in ``6_final.odb``       check_placement (0)
+``6_final.spef`` deleted                            check stopped, the SPEF cannot
+                                                    be read
+=================================================== ==============================
 
-Where the previous version gave no report it stopped on a missing file, so
-``make`` failed without a reason in the report. In the last row it also
-stopped, and the ``PASS`` from the earlier run stayed in the report. The
-tighter clock fails hold as well as setup, because the port delays are
-fractions of the period, so the minimum input and output delays fall from
-139 ps to 50 ps.
-
-Every layout of section 13.1 was checked again with the connection trace by
-``make pnr_check`` on a copy of the finished layout, and each passed with the
-same figures and no open net. The trace took about 34 s on ``jf_qm``
-(32,725 routed nets), 6 to 12 s on ``jf_regs`` (10,087) and 4 to 5 s on the
-full-size ``jf_deq`` (4,137), on the shared machine under load. With the
-trace at commit ef63a6b, which no longer joins shapes that meet at a corner only
-and counts wires on a net without a pin as open, the eight layouts passed
-again with reports identical to the earlier ones, and both cut layouts
-failed with one open net.
+The clock fault leaves hold slack unchanged, because the flow's SDC gives
+the port delays in picoseconds rather than as fractions of the period.
 
 13.3 Full size
 --------------

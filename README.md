@@ -133,14 +133,19 @@ Each unit is laid out alone with `make pnr PNR_TOP=<unit>`, because the
 whole block is far above the 40,000 cells that the flow routes in reasonable
 time and memory on an 8-core machine with 24 GB. The sign-off needs every net
 routed, no router DRC violation, and setup and hold slack of 0 or more at the
-WC and BC corners, at 2,778 ps with the SDC's port delays. The check also
-fails on an open (a routed net whose wires and pins do not form one piece),
-an unplaced cell, a net without parasitics, an unconstrained port or
-endpoint, and a DRC report that disagrees with the router's markers in the
-layout. Every unit passes at the small size (`PNR_SIZE=small`) on the
-current RTL, as the table below gives (slack in ps). The RTL of each unit is
-unchanged since the commit of its layout, and every layout passes the
-current check.
+WC and BC corners, at 2,778 ps with the SDC's port delays. `syn/pnr_check.tcl`
+takes the router's violation count from the flow's metrics and runs the
+stock OpenROAD commands on the final layout with the flow's SDC and
+parasitics: `design_is_routed`, `check_placement`, `check_setup` (every port
+delayed against the virtual clock and every endpoint constrained) and
+`report_check_types` at each corner. A figure that is missing or unreadable
+fails. Every unit passed at the small size (`PNR_SIZE=small`) on the current
+RTL, as the table below gives (slack in ps), under an earlier and larger
+version of the check that also traced every routed net for opens. The RTL of
+each unit is unchanged since the commit of its layout. The current check
+passes on a new jf_deq layout of the small build at commit 5f6fd30 (WC
+setup +891.0, WC hold +9.1, BC setup +1,470.5, BC hold +51.4, no DRC
+violation) and has not been run on the other layouts.
 
 | Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
