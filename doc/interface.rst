@@ -541,6 +541,15 @@ value, and no response or dequeue beat is produced for descriptors accepted
 before the reset. The reset defaults schedule every queue with host rank and
 no register write.
 
+A beat that committed before the reset but whose response was not given
+still had one outcome, decided at its commit by the rules of section 3.3,
+and everything that the block shows before the reset agrees with it. Where
+those rules allow both STORE_FULL and ACCEPT, an accepted descriptor counts
+in the occupancy, the free entries and the counters, can become a head
+arrival and can be popped and sent, while a dropped one does none of these
+and counts as a drop. A beat accepted but not committed before the reset has
+no outcome.
+
 12 Performance
 ==============
 

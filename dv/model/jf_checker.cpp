@@ -4,6 +4,8 @@
 
 #include "jf_checker.h"
 
+#include <memory>
+
 namespace jf {
 
 // ============================================================================
@@ -11,19 +13,73 @@ namespace jf {
 // ============================================================================
 
 // A reset can cut off the response that would have settled an open outcome.
-// Errors found after the oldest open outcome may then belong to the wrong
-// branch, so only those found before it are kept.
+// The block still chose one outcome for each such beat, so the model keeps
+// the branch in which those choices agree with every event before the reset.
 void Checker::reset(uint64_t cycle) {
-  if (!checkpoints_.empty()) {
-    const Model &before = checkpoints_.front().state;
-    live_.errors        = before.errors;
-    live_.messages      = before.messages;
-    live_.note("open_outcome_cut_by_reset");
-  }
+  if (!checkpoints_.empty()) resolve_at_reset();
   checkpoints_.clear();
   log_.clear();
   log_start_ = next_position_;
   live_.reset(cycle);
+}
+
+void Checker::resolve_at_reset() {
+  const Checkpoint &front = checkpoints_.front();
+  uint64_t base           = front.state.errors;
+  size_t open             = checkpoints_.size();
+  if (live_.errors == base) {
+    live_.note("open_outcome_at_reset");
+    return;
+  }
+
+  int budget = SEARCH_BRANCHES;
+  std::unique_ptr<Model> found;
+  search(front.state, size_t(front.position - log_start_), base, budget, found);
+  if (found) {
+    live_ = std::move(*found);
+    live_.note("open_outcome_at_reset");
+    live_.note("open_outcome_at_reset_store_full");
+    return;
+  }
+  live_.note("open_outcome_at_reset");
+  if (budget < 0)
+    live_.fail("%zu STORE_FULL or ACCEPT outcomes open at a reset need more than %d branches",
+               open, SEARCH_BRANCHES);
+  else
+    live_.fail("no choice of the %zu STORE_FULL or ACCEPT outcomes open at the reset agrees "
+               "with the block, errors above are those of ACCEPT for every beat",
+               open);
+}
+
+// Depth first over the open commits from log position `index`, ACCEPT before
+// STORE_FULL. A branch ends at its first error.
+bool Checker::search(Model state, size_t index, uint64_t base, int &budget,
+                     std::unique_ptr<Model> &found) {
+  while (index < log_.size()) {
+    const Event &e = log_[index++];
+    if (e.kind == EV_END && state.commit_may_be_open()) {
+      Model other = state;
+      state.end_cycle();
+      if (state.speculated) {
+        if (--budget < 0) return false;
+        uint64_t accept = state.cycle() - COMMIT_DELAY;
+        if (state.errors == base && !state.rollback_wanted &&
+            search(std::move(state), index, base, budget, found))
+          return true;
+        if (budget < 0) return false;
+        other.known_status[accept] = ST_STORE_FULL;
+        other.end_cycle();
+        state = std::move(other);
+      }
+    } else {
+      apply_to(state, e);
+    }
+    // No response of an open beat lies in the log, so a rollback request
+    // here means a response that no branch explains
+    if (state.errors != base || state.rollback_wanted) return false;
+  }
+  found.reset(new Model(std::move(state)));
+  return true;
 }
 
 void Checker::set_init_done(uint64_t cycle) {
@@ -145,44 +201,43 @@ void Checker::run(const Event &event) {
   settle();
 }
 
-void Checker::apply(const Event &e, uint64_t position) {
+void Checker::apply_to(Model &m, const Event &e) {
   switch (e.kind) {
-    case EV_RESET: live_.reset(e.a); break;
-    case EV_INIT_DONE: live_.set_init_done(e.a); break;
-    case EV_BEGIN: live_.begin_cycle(e.a); break;
-    case EV_ENQ: live_.enq_accept(e.a, e.b); break;
-    case EV_TREE: live_.tree_op(int(e.a), e.b, int(e.c), e.d); break;
-    case EV_QOP: live_.qop_commit(uint32_t(e.a), int(e.b), e.c != 0, uint32_t(e.d), e.f); break;
-    case EV_CREDIT: live_.credit_return(uint32_t(e.a)); break;
-    case EV_END: {
-      if (!live_.commit_may_be_open()) {
-        live_.end_cycle();
-        break;
-      }
-      Model copy = live_;
-      live_.end_cycle();
-      if (live_.speculated) {
-        if (checkpoints_.empty()) {
-          log_.clear();
-          log_.push_back(e);
-          log_start_ = position;
-        }
-        checkpoints_.push_back(Checkpoint{std::move(copy), position, live_.cycle() - COMMIT_DELAY});
-        checkpoints_taken++;
-      }
-      break;
-    }
-    case EV_RSP: live_.check_response(e.a, e.b); break;
-    case EV_DEQ_VALID: live_.deq_valid_seen(e.a, e.b); break;
-    case EV_DEQ: live_.check_deq(e.a, e.b); break;
-    case EV_WRITE:
-      last_write_ = live_.reg_write(uint32_t(e.a), uint32_t(e.b), uint32_t(e.c), e.d);
-      break;
-    case EV_WRITE_RSP: live_.reg_write_response(uint32_t(e.a), e.b, e.write_outcome); break;
-    case EV_READ: last_read_ = live_.reg_read_request(uint32_t(e.a), e.b); break;
+    case EV_RESET: m.reset(e.a); break;
+    case EV_INIT_DONE: m.set_init_done(e.a); break;
+    case EV_BEGIN: m.begin_cycle(e.a); break;
+    case EV_ENQ: m.enq_accept(e.a, e.b); break;
+    case EV_TREE: m.tree_op(int(e.a), e.b, int(e.c), e.d); break;
+    case EV_QOP: m.qop_commit(uint32_t(e.a), int(e.b), e.c != 0, uint32_t(e.d), e.f); break;
+    case EV_CREDIT: m.credit_return(uint32_t(e.a)); break;
+    case EV_END: m.end_cycle(); break;
+    case EV_RSP: m.check_response(e.a, e.b); break;
+    case EV_DEQ_VALID: m.deq_valid_seen(e.a, e.b); break;
+    case EV_DEQ: m.check_deq(e.a, e.b); break;
+    case EV_WRITE: last_write_ = m.reg_write(uint32_t(e.a), uint32_t(e.b), uint32_t(e.c), e.d); break;
+    case EV_WRITE_RSP: m.reg_write_response(uint32_t(e.a), e.b, e.write_outcome); break;
+    case EV_READ: last_read_ = m.reg_read_request(uint32_t(e.a), e.b); break;
     case EV_READ_CHECK:
-      live_.check_read(uint32_t(e.a), uint32_t(e.b), e.f, e.read_outcome, e.c, e.d);
+      m.check_read(uint32_t(e.a), uint32_t(e.b), e.f, e.read_outcome, e.c, e.d);
       break;
+  }
+}
+
+void Checker::apply(const Event &e, uint64_t position) {
+  if (e.kind != EV_END || !live_.commit_may_be_open()) {
+    apply_to(live_, e);
+    return;
+  }
+  Model copy = live_;
+  live_.end_cycle();
+  if (live_.speculated) {
+    if (checkpoints_.empty()) {
+      log_.clear();
+      log_.push_back(e);
+      log_start_ = position;
+    }
+    checkpoints_.push_back(Checkpoint{std::move(copy), position, live_.cycle() - COMMIT_DELAY});
+    checkpoints_taken++;
   }
 }
 

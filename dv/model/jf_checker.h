@@ -6,6 +6,7 @@
 #define JF_CHECKER_H
 
 #include <deque>
+#include <memory>
 
 #include "jf_model.h"
 
@@ -75,9 +76,16 @@ private:
     uint64_t accept_cycle;
   };
 
+  // Branches tried at one reset before the search gives up and fails
+  static constexpr int SEARCH_BRANCHES = 4096;
+
   void run(const Event &event);
   void apply(const Event &event, uint64_t position);
+  void apply_to(Model &m, const Event &event);
   void settle();
+  void resolve_at_reset();
+  bool search(Model state, size_t index, uint64_t base, int &budget,
+              std::unique_ptr<Model> &found);
 
   Model live_;
   std::deque<Checkpoint> checkpoints_;
