@@ -20,16 +20,17 @@ static const char *policy_name(uint32_t policy) {
   return policy < 5 ? names[policy] : "?";
 }
 
-// The target is one pop per cycle. Over a window of a few thousand cycles a
-// rate of 0.995 or more is reported as meeting it.
-constexpr double FULL_RATE = 0.995;
+// One pop per cycle means a pop in every cycle of the window, and a window
+// holds at most one pop per cycle
+constexpr double EVERY_CYCLE = 1.0;
 
 // A MAC transmit FIFO of 4 KB, so the wire order follows the block's order
 constexpr uint32_t FIDELITY_CREDITS = 64;
 
-// Pops per cycle over the `window` cycles that follow the first pop after
-// the dequeue stream is released, with the tree's refill paths over them
-static double release_and_measure(Harness &h, uint64_t window, Harness::TreePath *paths = nullptr) {
+// Pops over the `window` cycles that follow the first pop after the dequeue
+// stream is released, with the tree's refill paths over them
+static uint64_t release_and_measure(Harness &h, uint64_t window,
+                                    Harness::TreePath *paths = nullptr) {
   h.knobs.deq_ready = 1.0;
   uint64_t before   = h.model().live_pops_total;
   h.run_until([&] { return h.model().live_pops_total > before; }, 2000, "first pop");
@@ -40,18 +41,23 @@ static double release_and_measure(Harness &h, uint64_t window, Harness::TreePath
     paths->pops = h.tree_path.pops - at_start.pops;
     paths->same = h.tree_path.same - at_start.same;
   }
-  return double(h.model().live_pops_total - start) / double(window);
+  return h.model().live_pops_total - start;
 }
 
 static void report_rate(Harness &h, const char *pattern, uint32_t policy, uint64_t queues,
-                        double rate, double target) {
-  char line[200];
-  snprintf(line, sizeof(line), "decision_rate pattern=%s policy=%s queues=%llu pops_per_cycle=%.3f",
-           pattern, policy_name(policy), (unsigned long long)queues, rate);
+                        uint64_t pops, uint64_t cycles, double target) {
+  double rate = cycles == 0 ? 0.0 : double(pops) / double(cycles);
+  char line[240];
+  snprintf(line, sizeof(line),
+           "decision_rate pattern=%s policy=%s queues=%llu pops=%llu cycles=%llu "
+           "pops_per_cycle=%.3f",
+           pattern, policy_name(policy), (unsigned long long)queues, (unsigned long long)pops,
+           (unsigned long long)cycles, rate);
   h.metric(line);
-  if (target > 0 && rate < target)
-    h.fail("decision rate %.3f on %s under %s with %llu queues misses %.3f", rate, pattern,
-           policy_name(policy), (unsigned long long)queues, target);
+  if (cycles == 0 || double(pops) < target * double(cycles) - 1e-9)
+    h.fail("%llu pops in %llu cycles on %s under %s with %llu queues, below %.3f per cycle",
+           (unsigned long long)pops, (unsigned long long)cycles, pattern, policy_name(policy),
+           (unsigned long long)queues, target);
 }
 
 // Queues spread over the whole queue space
@@ -96,8 +102,8 @@ static void backlogged_rate(Harness &h, uint32_t queues, uint32_t per_queue, uin
   for (uint32_t policy = 0; policy < 5; policy++) {
     h.set_policy(policy);
     preload_backlog(h, queues, per_queue);
-    double rate = release_and_measure(h, window);
-    report_rate(h, pattern, policy, queues, rate, FULL_RATE);
+    uint64_t pops = release_and_measure(h, window);
+    report_rate(h, pattern, policy, queues, pops, window, EVERY_CYCLE);
     h.settle(800000);
   }
 }
@@ -139,8 +145,7 @@ JF_TEST(rate_new_queue) {
         end_pops  = h.model().live_pops_total;
       }
     }
-    double rate = double(end_pops - start_pops) / double(end_cycle - start_cycle);
-    report_rate(h, "new_queue", policy, nq, rate, 0.5);
+    report_rate(h, "new_queue", policy, nq, end_pops - start_pops, end_cycle - start_cycle, 0.5);
     h.settle(400000);
   }
 }
@@ -151,8 +156,9 @@ JF_TEST(rate_lone) {
   for (uint32_t policy = 0; policy < 5; policy++) {
     h.set_policy(policy);
     preload_lone(h, SMALL_BUILD ? 30 : 2000);
-    double rate = release_and_measure(h, SMALL_BUILD ? 40 : 1500);
-    report_rate(h, "lone", policy, 1, rate, 1.0 / 3.0);
+    uint64_t window = SMALL_BUILD ? 40 : 1500;
+    uint64_t pops   = release_and_measure(h, window);
+    report_rate(h, "lone", policy, 1, pops, window, 1.0 / 3.0);
     h.settle(400000);
   }
 }
@@ -160,8 +166,9 @@ JF_TEST(rate_lone) {
 // Single-descriptor queues whose small keys enter at every 64th push behind
 // larger filler keys. With pushes placed into the least occupied subtree, the
 // small keys gather below one path, so each pop refills from that path.
-static double same_path_rate(Harness &h, uint32_t policy, uint32_t hot_count, uint32_t hot_depth,
-                             uint32_t period, uint32_t filler_class, Harness::TreePath &paths) {
+static uint64_t same_path_pops(Harness &h, uint32_t policy, uint32_t hot_count, uint32_t hot_depth,
+                             uint32_t period, uint32_t filler_class, uint64_t window,
+                             Harness::TreePath &paths) {
   uint32_t nq   = uint32_t(build_sizes().queues);
   uint32_t hot  = 0;
   uint32_t fill = 0;
@@ -186,10 +193,9 @@ static double same_path_rate(Harness &h, uint32_t policy, uint32_t hot_count, ui
   }
   h.run_until([&] { return h.enq_waiting() == 0; }, 400000, "preload");
   h.run(40);
-  uint64_t window = uint64_t(hot_count) * hot_depth * 3 / 4;
-  double rate     = release_and_measure(h, window, &paths);
+  uint64_t pops = release_and_measure(h, window, &paths);
   h.settle(800000);
-  return rate;
+  return pops;
 }
 
 // The pattern counts as reached when at least nine in ten pops of the
@@ -197,12 +203,8 @@ static double same_path_rate(Harness &h, uint32_t policy, uint32_t hot_count, ui
 // them refilled from, as the tree monitor reports.
 constexpr double SAME_PATH_SHARE = 0.9;
 
-// No every-cycle test covers the same-path pattern, so its rate must be one
-// pop per cycle exactly, not the 0.995 of the longer backlogged windows
-constexpr double EVERY_CYCLE = 1.0;
-
 static void report_paths(Harness &h, const char *pattern, uint32_t policy,
-                         const Harness::TreePath &paths) {
+                         const Harness::TreePath &paths, double limit) {
   double share = paths.pops == 0 ? 0.0 : double(paths.same) / double(paths.pops);
   char line[200];
   snprintf(line, sizeof(line),
@@ -210,20 +212,26 @@ static void report_paths(Harness &h, const char *pattern, uint32_t policy,
            policy_name(policy), (unsigned long long)paths.pops, (unsigned long long)paths.same,
            share);
   h.metric(line);
-  if (share < SAME_PATH_SHARE)
+  if (share < limit)
     h.fail("%llu of %llu pops on %s refilled from the path of the pop before, under %.0f%%",
-           (unsigned long long)paths.same, (unsigned long long)paths.pops, pattern,
-           SAME_PATH_SHARE * 100);
+           (unsigned long long)paths.same, (unsigned long long)paths.pops, pattern, limit * 100);
 }
 
+// In the small build four hot queues of 7 descriptors take turns, and the
+// window ends before they run out, counting the pops that fill the output
+// FIFO while the dequeue stream is held. Its flip-flop levels hold 6 of its
+// 8 queues, so pops refill from the RAM level only now and then, and the
+// share is required in the full build alone.
 JF_TEST(rate_same_path) {
   h.reset();
-  uint32_t period = SMALL_BUILD ? 4 : 64;
-  uint32_t count  = SMALL_BUILD ? 2 : 200;
+  uint32_t period = SMALL_BUILD ? 2 : 64;
+  uint32_t count  = SMALL_BUILD ? 4 : 200;
+  uint32_t depth  = SMALL_BUILD ? 7 : 1;
+  uint64_t window = SMALL_BUILD ? count * depth - DEQ_FIFO_BEATS - 2 : 150;
   Harness::TreePath paths;
-  double rate = same_path_rate(h, POL_HOST, count, 1, period, 0, paths);
-  report_paths(h, "same_path", POL_HOST, paths);
-  report_rate(h, "same_path", POL_HOST, count, rate, EVERY_CYCLE);
+  uint64_t pops = same_path_pops(h, POL_HOST, count, depth, period, 0, window, paths);
+  report_paths(h, "same_path", POL_HOST, paths, SMALL_BUILD ? 0.0 : SAME_PATH_SHARE);
+  report_rate(h, "same_path", POL_HOST, count, pops, window, EVERY_CYCLE);
 }
 
 // Second review case 5: top-class queues placed under one subtree
@@ -234,9 +242,10 @@ JF_TEST(sr5_sp_subtree_rate) {
   uint32_t hot    = SMALL_BUILD ? 4 : 8;
   uint32_t depth  = SMALL_BUILD ? 4 : 100;
   Harness::TreePath paths;
-  double rate = same_path_rate(h, POL_SP, hot, depth, period, 5, paths);
-  report_paths(h, "sp_subtree", POL_SP, paths);
-  report_rate(h, "sp_subtree", POL_SP, hot, rate, EVERY_CYCLE);
+  uint64_t window = uint64_t(hot) * depth * 3 / 4;
+  uint64_t pops   = same_path_pops(h, POL_SP, hot, depth, period, 5, window, paths);
+  report_paths(h, "sp_subtree", POL_SP, paths, SAME_PATH_SHARE);
+  report_rate(h, "sp_subtree", POL_SP, hot, pops, window, EVERY_CYCLE);
 }
 
 // ============================================================================

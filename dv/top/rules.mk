@@ -51,7 +51,8 @@ TOP_SMALL_TESTS := corner_enq_last_pop corner_push_replace corner_key_wrap corne
                    reg_slverr reg_w1c_enable_refused reg_enable_cancel reg_drain_policy reg_counters \
                    reg_pop_counters \
                    reg_concurrent \
-                   reset_first_cycle reset_mid_traffic latency_idle visibility_two_cycles
+                   reset_first_cycle reset_mid_traffic latency_idle visibility_two_cycles \
+                   rate_same_path
 TOP_SMALL_RANDOM := rand_host rand_sp rand_wfq rand_edf rand_srpt rand_mix
 TOP_FULL_TESTS  := corner_all_queues corner_push_replace_full dr08_walker_progress \
                    dr11_srpt_saturation sr2_wfq_alternate sr5_sp_subtree_rate \
