@@ -877,6 +877,7 @@ static void random_stream(TreeBench &bench, const char *name, uint64_t seed, boo
   bool holding = false;
   Offer offer;
   int until_reset = reset_every > 0 ? static_cast<int>(random.range(reset_every / 4, reset_every)) : -1;
+  int reset_pushes = 0;
 
   for (int i = 0; i < cycles && bench.ok(); i++) {
     if (left-- <= 0) {
@@ -900,9 +901,16 @@ static void random_stream(TreeBench &bench, const char *name, uint64_t seed, boo
       bench.reset(static_cast<int>(random.range(1, 3)));
       until_reset = static_cast<int>(random.range(reset_every / 4, reset_every));
       holding     = false;
-      // First cycle after the reset carries a push.
+
+      // The push refused in the first cycle after the reset is offered
+      // again and must be taken in the second
       offer = bench.push_offer(style);
       bench.cycle(&offer);
+      if (bench.cycle(&offer)) {
+        reset_pushes++;
+      } else if (bench.ok()) {
+        bench.fail("push after reset", "taken in the second cycle after the reset", "refused");
+      }
       continue;
     }
 
@@ -937,6 +945,10 @@ static void random_stream(TreeBench &bench, const char *name, uint64_t seed, boo
   bench.drain();
   if (totals != nullptr) totals->add(bench);
   report(bench, name, seed, start);
+  if (reset_every > 0) {
+    std::printf("  %s: pushes taken in the second cycle after a reset %d\n", name, reset_pushes);
+    if (reset_pushes == 0) bench.fail("reset pushes", "at least one", "none");
+  }
 }
 
 // Keys at the window edges and clamps, with the base carried across the 2^16
