@@ -225,9 +225,21 @@ A freed entry may be allocated from one to four cycles after its pop, so
 STORE_FULL and ACCEPT can both be right for a commit close to a full store.
 The model then assumes ACCEPT and keeps a copy of itself from before the
 commit. A response of STORE_FULL restores the copy and replays every later
-event with the other outcome. A reset that arrives before the response
-discards the errors found after the oldest open outcome, because they may
-belong to the wrong branch.
+event with the other outcome.
+
+A reset that arrives before the response leaves the outcome open for good,
+and the interface specification (section 11) then requires one outcome per
+beat that agrees with everything the block showed before the reset. When the
+model found no error after the oldest open outcome, its branch stands.
+Otherwise it replays the events from that outcome again, trying ACCEPT and
+then STORE_FULL at every open commit it meets, and keeps the first branch
+that finds no error (``open_outcome_at_reset_store_full``). When no branch
+agrees, the test fails with the errors of the branch that accepted every
+beat, and it also fails when the search needs more than 4,096 branches.
+Every transfer before and after the reset is therefore checked. In
+``rand_mix`` at seeds 1, 2 and 3 (commit 4540c7a) a reset met an open
+outcome 5, 4 and 4 times, and 2, 1 and 0 of those needed a STORE_FULL
+branch.
 
 3.3 Readings of the specification
 ---------------------------------
@@ -291,7 +303,8 @@ corner_flush_root           small  A disable of the queue at the root commits
                                    from two cycles before to three cycles
                                    after its pop decision.
 corner_all_queues           full   Every queue backlogged with two descriptors
-                                   under each policy, with the decision rate.
+                                   under each policy, with a pop in every
+                                   cycle of 16,000.
 =========================== ====== =============================================
 
 The push that descends through a node which a replace is refilling cannot be
@@ -374,7 +387,7 @@ below. Findings 9 (replace path timing) and 15 (storage table) cannot.
                                        least 100 times
 8   dr08_walker_progress        both   disable of a deep low-class queue under
                                        full-rate pops, walk time printed
-10  rate_same_path              full   rate on minima that refill from one path
+10  rate_same_path              both   rate on minima that refill from one path
 11  dr11_srpt_saturation        full   200 descriptors of 256 units, then small
                                        jobs leave first
 12  dr12_wfq_idle_return        small  a WFQ queue returns after the others
@@ -491,19 +504,23 @@ misses its target.
 Test                        Build  Point
 =========================== ====== =============================================
 rate_q4                     full   4 queues of 600 descriptors under each
-                                   policy, pops counted over 2,000 cycles
+                                   policy, a pop in every cycle of 2,000
 rate_q64                    full   64 queues of 40 descriptors, the same
 rate_new_queue              full   12,000 beats at full rate, each to a queue
                                    with nothing queued, under each policy
 rate_lone                   full   one queue of 2,000 descriptors under each
                                    policy
-rate_same_path              full   200 single-descriptor queues pushed at the
+rate_same_path              both   200 single-descriptor queues pushed at the
                                    end of every 64 pushes behind larger filler
                                    keys, so the minima refill from one path.
                                    Fails on any cycle of the 150-cycle window
                                    without a pop and when fewer than 9 in 10
                                    pops of the window follow the path of the
-                                   pop before them
+                                   pop before them. The small build has 4
+                                   queues of 7 descriptors, every other one
+                                   behind a filler, and fails on any cycle of
+                                   its 18-cycle window without a pop
+                                   (section 4.6.2)
 latency_idle                both   one beat at a time on an idle port, 20
                                    beats under each policy
 rate_every_cycle            full   4 queues of 640 and 64 queues of 40
@@ -542,17 +559,18 @@ released (or from the 2,000th beat of the new-queue stream) and ends before
 the backlog or the stream runs out, so filling and draining are left out. A
 window without a pop fails each test. The values were measured through the
 result targets of ``make test`` (``make build/results/<test>.result``) at
-commit d413f51, and hold for every policy.
+commit d413f51, and hold for every policy. ``rate_q4``, ``rate_q64`` and
+``corner_all_queues`` were measured again at commit 1dd4f5b, where they first
+required a pop in every cycle.
 
 ==================================== =========================== ====================================== ===================
 Target                               Test                        Fails when                             Measured
 ==================================== =========================== ====================================== ===================
-one pop per cycle, 4 queues          rate_q4                     below 0.995 pops per cycle over        1.000
-                                                                 2,000 cycles
-one pop per cycle, 64 queues         rate_q64                    as rate_q4                             1.000
+one pop per cycle, 4 queues          rate_q4                     any of 2,000 cycles without a pop      2,000 of 2,000
+one pop per cycle, 64 queues         rate_q64                    as rate_q4                             2,000 of 2,000
 one pop per cycle, 4 and 64 queues   rate_every_cycle            any of 2,000 cycles without a pop      2,000 of 2,000
-one pop per cycle, 16,384 queues     corner_all_queues           below 0.995 over 16,000 cycles, or     1.000
-                                                                 TREE_COUNT below 16,384
+one pop per cycle, 16,384 queues     corner_all_queues           any of 16,000 cycles without a pop,    16,000 of 16,000
+                                                                 or TREE_COUNT below 16,384
 one pop per cycle, 16,384 queues     rate_every_cycle_all        any of 16,000 cycles without a pop     16,000 of 16,000
 a pop every 2 cycles, new queues     rate_new_queue              below 0.5 over beats 2,000 to 11,800   1.000
 a pop every 2 cycles, new queues     rate_new_queue_every_second the same, or two pops more than 2      9,800 of 9,800,
@@ -576,7 +594,8 @@ after its commit cycle (interface specification, section 8.1). The model
 fails a pop that then leaves the queue without a REPLACE, and
 ``corner_enq_last_pop`` moves the commit across that pop. The rate tests run
 on the full build only, because the 32 descriptors of the small build cannot
-hold a backlog through a window of thousands of cycles.
+hold a backlog through a window of thousands of cycles. ``rate_same_path`` is
+the exception (section 4.6.2).
 
 4.6.1 Visibility probes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -601,6 +620,22 @@ taken two cycles after its insert, when fewer ``pop_at_visibility`` pops than
 probes are counted, or when a policy reaches ``push_after_pop_turn`` fewer
 times than it sent bursts.
 
+4.6.2 Same-path pattern in the small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The small build of ``rate_same_path`` pushes four single-descriptor fillers
+and four hot queues in turn, then six more descriptors to each hot queue, 32
+descriptors in all, with every hot key below every filler key. Eight hot
+descriptors are popped into the output FIFO while the dequeue stream is held,
+and the first pop after the release starts the window. Its 18 cycles
+therefore end one pop before the hot descriptors run out, with 5 or more of
+the 8 queues backlogged, and a missed pop in any of them fails the test. The same-path
+share is printed but not required in this build, because the flip-flop
+levels hold 6 entries and the tree never holds more than the 8 queues, so
+pops refill from the RAM level only now and then (none of the 18 did).
+Earlier, the small build measured one cycle and was not part of
+``make test``.
+
 4.7 PIFO tree testbench
 -----------------------
 
@@ -621,7 +656,9 @@ random              push, pop and replace in segments of random weights and
                     occupancy caps, one op in every cycle (also under SP)
 random_gaps         the same with idle cycles
 reset               resets under traffic, with a push offered in the first
-                    cycle after, which the tree must refuse
+                    cycle after, which the tree must refuse, and offered
+                    again in the second cycle, which the tree must take and
+                    the model then checks like every other entry
 wrap                keys at the window edges carried across the 2^16 wrap
 fill_*              fills to capacity in several key orders, replaces at
                     capacity, drains
@@ -641,10 +678,11 @@ biased              random push, pop and replace in runs of one to four, all
 =================== ============================================================
 
 ``tree_op_ready`` must be low in the first cycle after every reset and high
-in every cycle after it. Each stream prints its cycles, the ops offered and
-accepted, the peak occupancy, the pops that skipped a young head
-(``young skips``) and the ops issued in the cycle after an insert
-(``meets``), all counted over the whole stream. About three in four ops of
+in every cycle after it. The reset and sp_reset streams print how many pushes
+were taken in the second cycle after a reset, and fail when none was. Each
+stream prints its cycles, the ops offered and accepted, the peak occupancy,
+the pops that skipped a young head (``young skips``) and the ops issued in
+the cycle after an insert (``meets``), all counted over the whole stream. About three in four ops of
 the young and sp_young streams follow an insert (0.67 to 0.75 measured on the
 current tests). A young stream fails when fewer than half of its own ops
 follow an insert or when none of them skipped a young head, both counted
@@ -868,13 +906,10 @@ cycles
 ========================================== =========== ========= =====================
 
 The decision rates hold for each of the five policies, which ``make test``
-prints on separate lines. A rate of 0.995 or more over the measured window
-counts as one pop per cycle in ``rate_q4``, ``rate_q64`` and
-``corner_all_queues``. ``rate_every_cycle``, ``rate_every_cycle_all``,
-``rate_same_path`` and ``sr5_sp_subtree_rate`` require a pop in every cycle of
-their window (section 4.6). The largest latency comes from
-``corner_all_queues``, where 32,768 descriptors wait behind a held dequeue
-stream.
+prints on separate lines. Every rate test with a target of one pop per cycle
+requires a pop in every cycle of its window (section 4.6). The largest
+latency comes from ``corner_all_queues``, where 32,768 descriptors wait
+behind a held dequeue stream.
 
 Rows marked (1) were measured at commit faf123b with
 ``make build/results/top_rate_same_path_full_s1.result`` and
