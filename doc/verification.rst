@@ -116,6 +116,7 @@ File                                      Content
                                           tests
 ``dv/top/jf_figures.cpp``                 decision rate, latency and fidelity
                                           tests
+``dv/top/jf_tests_pop_path.cpp``          pop path and SRPT refill key tests
 ``dv/top/gen_fidelity.py``                generator of the fidelity workload
 ``dv/sva/jf_tree_mon.sv``                 tree operation and refill-path
                                           monitor, bound to jf_tree
@@ -789,6 +790,79 @@ row write pair               a write to another entry of the row written in
 write under a held read      a write to the row of the entry last read, in a
                              cycle without ``rd_en``
 ============================ =================================================
+
+4.9 Pop path cases
+------------------
+
+The pop path takes the SRPT key of a refill from a per-queue mark of the
+head's cumulative enqueued units, and reads the enqueue counts of a pop from
+a copy written at the enqueue commits. The tests below place an enqueue
+commit in each cycle around a pop of its queue, where those copies are
+written and read. Each sweeps its offset over seven or eight cycles, prints
+the offsets that it measured and fails when its case is never reached. In
+every test the key of each live pop of an SRPT queue is also worked out apart
+from the model, from the acceptance cycles of the beats and the pop cycles.
+A descriptor committed before the pop of the one ahead of it carries the
+backlog left by that pop, saturated at 32,767, and any other carries its own
+units. Every accepted descriptor must leave.
+
+The tests are listed below.
+
+=========================== ====== =============================================
+Test                        Build  Point
+=========================== ====== =============================================
+pp1_srpt_link_before_pop    both   The target holds one descriptor C under
+                                   SRPT. D commits from five cycles before to
+                                   two after the pop of C, E follows 1, 2 or 4
+                                   cycles behind D, and 0 to 2 zero-unit pops
+                                   run ahead of C. Fails when D never commits
+                                   exactly one cycle before the pop of C for
+                                   one of the nine lead and gap pairs, and when
+                                   E leaves after the last packet of the two
+                                   deeper queues.
+pp2_enq_beside_other_pop    small  Under each policy the target holds C, D
+                                   commits from three cycles before to three
+                                   after the pop of a lower-key queue X, and a
+                                   queue Y pops between X and C. Fails when no
+                                   run of a policy has D commit in the pop
+                                   cycle of X with C popped two cycles later,
+                                   and when TREE_COUNT or FREE_COUNT differ
+                                   from an empty block after each run.
+pp3_srpt_same_queue_pops    both   A hot queue of 0 to 320 bytes, kept at up
+                                   to four descriptors, against 5 (small) or
+                                   300 (full) queues of 1,000 to 4,000 bytes
+                                   for 30,000 or 40,000 cycles, with phases of
+                                   dequeue backpressure. Needs 300 (small) or
+                                   1,000 (full) refills of the hot queue popped
+                                   two cycles after the pop ahead with a pop of
+                                   another queue between, 4 keys among them,
+                                   and at full size more than the 84 entries of
+                                   the flip-flop levels.
+pp4_srpt_stale_replace      small  The lowest-key entry, of the target, is made
+                                   stale by a disable while credits are held,
+                                   and the target is enabled again after its
+                                   walk. Head arrivals of the
+                                   target, of another queue or of both then
+                                   commit, and the credit return places the
+                                   stale pop from one cycle before to five
+                                   after the commit of the first arrival. Fails
+                                   when a variant never has the stale pop take
+                                   the waiting arrival as a REPLACE.
+pp5_srpt_flush_root         small  A disable of the target at the root commits
+                                   from three cycles before to three after its
+                                   pop, with descriptors of 1, 5 and 10 units
+                                   queued. After the walk three new beats must
+                                   be keyed as in an empty queue. Fails without
+                                   a disable one cycle before, in the cycle of,
+                                   and one and two cycles after the pop.
+pp6_srpt_policy_change      small  56 changes through the drain handshake
+                                   between SRPT and each other policy, each
+                                   followed by a burst whose first beat is
+                                   presented 0 to 6 cycles after the write
+                                   response that clears DRAIN. Fails when that
+                                   beat is not taken at once, and when
+                                   CNT_CLAMPS moves during an SRPT burst.
+=========================== ====== =============================================
 
 5 Cover points
 ==============
