@@ -798,13 +798,14 @@ The pop path takes the SRPT key of a refill from a per-queue mark of the
 head's cumulative enqueued units, and reads the enqueue counts of a pop from
 a copy written at the enqueue commits. The tests below place an enqueue
 commit in each cycle around a pop of its queue, where those copies are
-written and read. Each sweeps its offset over seven or eight cycles, prints
-the offsets that it measured and fails when its case is never reached. In
-every test the key of each live pop of an SRPT queue is also worked out apart
-from the model, from the acceptance cycles of the beats and the pop cycles.
-A descriptor committed before the pop of the one ahead of it carries the
-backlog left by that pop, saturated at 32,767, and any other carries its own
-units. Every accepted descriptor must leave.
+written and read. The directed tests sweep their offset over seven or eight
+cycles and print the offsets that they measured, and every test fails when
+its case is never reached. The key of each live pop of an SRPT queue is also
+worked out without the model, from the acceptance cycles of the beats and the
+pop cycles. A descriptor committed before the pop of the one ahead of it
+carries the backlog left by that pop, saturated at 32,767, and any other
+carries its own units. Every accepted descriptor must leave, except those of
+a flushed queue.
 
 The tests are listed below.
 
