@@ -177,3 +177,51 @@ only. The findings are listed below.
    estimates the SP refill path still misses             fixes, and the SRPT backlog path that
    by about 100 ps                                       became the worst was restructured too.
 == ============================================ ======== ========================================== ===================================
+
+7 Review of the pop-path and RAM-control timing
+===============================================
+
+The timing work for the layout at full size changed the plan in three places.
+The SRPT key of a refill is taken from a per-queue head mark instead of the
+payload read, and the enqueue replica moved from ``jf_qm`` into ``jf_aft``. The
+RAM FIFOs of ``jf_reclaim`` read ahead into an output buffer, so their RAMs
+see registers only. Narrow arrays are packed several entries to a macro row.
+A reviewer who had no part in the change worked from the requirements and the
+changed plan only. The findings are listed below.
+
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  The forwarded link word carried only index   serious  Every field of the link is forwarded,      pp1_srpt_link_before_pop (small
+   and rank. Under SRPT, D commits behind C one          including the units of the next            and full)
+   cycle before the pop of C, so the head mark           descriptor.
+   takes stale units and the pop of D is keyed
+   32,767 instead of its backlog
+2  The plan wrote the moved enqueue replica     serious  The replica is written one cycle after the  pp2_enq_beside_other_pop, under
+   straight from the commit bus, against the             commit from the registered bus, and the    every policy
+   rule that the receiver registers that bus.            look-ahead forwards the commits of the two
+   Registered, a commit of queue q in cycle c            cycles before the pop, the newer first.
+   is missed by the pop of q's only other
+   descriptor in c + 2, which then counts as
+   the last, and q is left without an entry
+3  The plan forwarded a head mark write that no minor    The mark is written into its array in the  pp3_srpt_same_queue_pops (small
+   live pop can use, and left the write cycle            cycle of the op, which the next pop of the and full)
+   that matters unstated. A registered write             queue, two cycles later at the earliest,
+   keys the pop two cycles later 6 instead of 4          reads.
+4  The fall-through of the read-ahead FIFO      serious  A RAM word that lands is placed behind the  reclaim_small, reclaim_full, with
+   either overflowed the buffer and broke the            kept entries and a fall-through write      ``jf_reclaim_fifo_chk`` (order,
+   order, or left it empty while the count               behind it, and a write falls through only  overflow, underflow, count)
+   showed an entry, depending on how a read in           while the RAM part is empty and the
+   flight is counted                                     buffer has room beside the read in flight.
+5  Three buffer entries sustain one pop per     minor    None needed. The RAM wrapper keeps a read  reclaim_full, with the checker's
+   cycle only with a read latency of one cycle.          latency of one cycle, and a bank register  one-pop-per-cycle property
+   A register near the banks would cut the rate          would need a deeper buffer.
+   to 0.75
+== ============================================ ======== ========================================== ===================================
+
+The reviewer also worked through back-to-back pops of one queue, an enqueue
+that commits in the cycle of its queue's last pop, a stale pop that takes a
+waiting head arrival, a flush of the root's queue with its pop in flight, and
+a policy change on a drained tree, and found that each held. They are run by
+pp3_srpt_same_queue_pops, corner_enq_last_pop, pp4_srpt_stale_replace,
+pp5_srpt_flush_root and pp6_srpt_policy_change.
