@@ -11,15 +11,14 @@ module jf_aft (
     qm_push_gen,
     qm_push_index,
     qm_push_wkey,
+    qm_push_mark,
     aft_push_afull,
     aft_push_wr_count,
     aft_push_rd_count,
     aft_la_valid,
-    aft_la_queue,
     aft_la_index,
     qm_la_payload,
     qm_la_next,
-    qm_la_enq,
     qm_cmt_valid,
     qm_cmt_queue,
     qm_cmt_enq,
@@ -102,18 +101,16 @@ module jf_aft (
   input  wire [JF_GEN_W-1:0]             qm_push_gen;
   input  wire [JF_INDEX_W-1:0]           qm_push_index;
   input  wire [JF_WKEY_W-1:0]            qm_push_wkey;
+  input  wire [JF_BACKLOG_W-1:0]         qm_push_mark;
   output wire                            aft_push_afull;
   output wire [7:0]                      aft_push_wr_count;
   output wire [7:0]                      aft_push_rd_count;
 
   // Look-ahead reads
   output wire                            aft_la_valid;
-  output wire [JF_QUEUE_AW-1:0]          aft_la_queue;
   output wire [JF_INDEX_W-1:0]           aft_la_index;
   input  wire [JF_PAY_W-1:0]             qm_la_payload;
-  // Index and rank of the next word, head units come from the payload length
-  input  wire [JF_NEXT_UNITS_LSB-1:0]    qm_la_next;
-  input  wire [JF_ENQREP_W-1:0]          qm_la_enq;
+  input  wire [JF_NEXT_W-1:0]            qm_la_next;
 
   // Commit bus
   input  wire                            qm_cmt_valid;
@@ -121,7 +118,7 @@ module jf_aft (
   input  wire [JF_ENQREP_W-1:0]          qm_cmt_enq;
   input  wire                            qm_cmt_link_valid;
   input  wire [JF_INDEX_W-1:0]           qm_cmt_link_index;
-  input  wire [JF_NEXT_UNITS_LSB-1:0]    qm_cmt_link_next;
+  input  wire [JF_NEXT_W-1:0]            qm_cmt_link_next;
   input  wire                            qm_disable_e4;
   input  wire [JF_QUEUE_AW-1:0]          qm_disable_queue_e4;
 
@@ -205,7 +202,8 @@ module jf_aft (
   localparam integer PUSH_GEN_LSB   = JF_INDEX_W;
   localparam integer PUSH_QUEUE_LSB = JF_INDEX_W + JF_GEN_W;
   localparam integer PUSH_WKEY_LSB  = JF_INDEX_W + JF_GEN_W + JF_QUEUE_AW;
-  localparam integer PUSH_W         = JF_INDEX_W + JF_GEN_W + JF_QUEUE_AW + JF_WKEY_W;
+  localparam integer PUSH_MARK_LSB  = JF_INDEX_W + JF_GEN_W + JF_QUEUE_AW + JF_WKEY_W;
+  localparam integer PUSH_W         = JF_INDEX_W + JF_GEN_W + JF_QUEUE_AW + JF_WKEY_W + JF_BACKLOG_W;
   localparam integer SRPT_W         = 15;
   localparam integer PUSH_AFULL_AT  = JF_PUSH_FIFO_DEPTH - JF_PUSH_FIFO_FREE;
   // verilog_format: on
@@ -236,7 +234,7 @@ module jf_aft (
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (qm_push_valid),
-      .wr_data({qm_push_wkey, qm_push_queue, qm_push_gen, qm_push_index}),
+      .wr_data({qm_push_mark, qm_push_wkey, qm_push_queue, qm_push_gen, qm_push_index}),
       .rd_en  (push_read),
       .rd_data(push_head),
       .empty  (push_empty),
@@ -249,6 +247,7 @@ module jf_aft (
   wire [JF_GEN_W-1:0] push_gen = push_head[PUSH_GEN_LSB+:JF_GEN_W];
   wire [JF_QUEUE_AW-1:0] push_queue = push_head[PUSH_QUEUE_LSB+:JF_QUEUE_AW];
   wire [JF_WKEY_W-1:0] push_wkey = push_head[PUSH_WKEY_LSB+:JF_WKEY_W];
+  wire [JF_BACKLOG_W-1:0] push_mark = push_head[PUSH_MARK_LSB+:JF_BACKLOG_W];
 
   wire [JF_PUSH_FIFO_AW:0] push_level_next =
       push_level + {{JF_PUSH_FIFO_AW{1'b0}}, qm_push_valid} - {{JF_PUSH_FIFO_AW{1'b0}}, push_read};
@@ -300,20 +299,24 @@ module jf_aft (
   end
 
   assign aft_la_valid = cand_valid_la;
-  assign aft_la_queue = cand_queue_la;
   assign aft_la_index = cand_entry_la[JF_ENTRY_INDEX_LSB+:JF_INDEX_W];
 
   // ==========================================================================
   // Forwarding registers
   // ==========================================================================
 
+  // The commit bus is registered here and written into the enqueue replica a
+  // cycle later, so a look-ahead read can miss the commits of the two cycles
+  // before its data returns. Both are kept for forwarding.
   reg                    cmt_valid_dc;
   reg  [JF_QUEUE_AW-1:0] cmt_queue_dc;
   reg  [JF_ENQREP_W-1:0] cmt_enq_dc;
+  reg                    cmt_prev_valid_dc;
+  reg  [JF_QUEUE_AW-1:0] cmt_prev_queue_dc;
+  reg  [JF_ENQREP_W-1:0] cmt_prev_enq_dc;
   reg                    link_valid_dc;
   reg  [ JF_INDEX_W-1:0] link_index_dc;
-  reg  [ JF_INDEX_W-1:0] link_next_index_dc;
-  reg  [  JF_WKEY_W-1:0] link_next_wkey_dc;
+  reg  [  JF_NEXT_W-1:0] link_next_dc;
   reg                    prior_valid_dc;
   reg  [JF_QUEUE_AW-1:0] prior_queue_dc;
   reg  [JF_DEQREP_W-1:0] prior_deq_dc;
@@ -321,27 +324,31 @@ module jf_aft (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmt_valid_dc       <= 1'b0;
-      cmt_queue_dc       <= {JF_QUEUE_AW{1'b0}};
-      cmt_enq_dc         <= {JF_ENQREP_W{1'b0}};
-      link_valid_dc      <= 1'b0;
-      link_index_dc      <= {JF_INDEX_W{1'b0}};
-      link_next_index_dc <= {JF_INDEX_W{1'b0}};
-      link_next_wkey_dc  <= {JF_WKEY_W{1'b0}};
-      prior_valid_dc     <= 1'b0;
-      prior_queue_dc     <= {JF_QUEUE_AW{1'b0}};
-      prior_deq_dc       <= {JF_DEQREP_W{1'b0}};
+      cmt_valid_dc      <= 1'b0;
+      cmt_queue_dc      <= {JF_QUEUE_AW{1'b0}};
+      cmt_enq_dc        <= {JF_ENQREP_W{1'b0}};
+      cmt_prev_valid_dc <= 1'b0;
+      cmt_prev_queue_dc <= {JF_QUEUE_AW{1'b0}};
+      cmt_prev_enq_dc   <= {JF_ENQREP_W{1'b0}};
+      link_valid_dc     <= 1'b0;
+      link_index_dc     <= {JF_INDEX_W{1'b0}};
+      link_next_dc      <= {JF_NEXT_W{1'b0}};
+      prior_valid_dc    <= 1'b0;
+      prior_queue_dc    <= {JF_QUEUE_AW{1'b0}};
+      prior_deq_dc      <= {JF_DEQREP_W{1'b0}};
     end else begin
-      cmt_valid_dc       <= qm_cmt_valid;
-      cmt_queue_dc       <= qm_cmt_queue;
-      cmt_enq_dc         <= qm_cmt_enq;
-      link_valid_dc      <= qm_cmt_link_valid;
-      link_index_dc      <= qm_cmt_link_index;
-      link_next_index_dc <= qm_cmt_link_next[JF_NEXT_INDEX_LSB+:JF_INDEX_W];
-      link_next_wkey_dc  <= qm_cmt_link_next[JF_NEXT_RANK_LSB+:JF_WKEY_W];
-      prior_valid_dc     <= pop_issue;
-      prior_queue_dc     <= cand_entry_dc[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
-      prior_deq_dc       <= deq_new;
+      cmt_valid_dc      <= qm_cmt_valid;
+      cmt_queue_dc      <= qm_cmt_queue;
+      cmt_enq_dc        <= qm_cmt_enq;
+      cmt_prev_valid_dc <= cmt_valid_dc;
+      cmt_prev_queue_dc <= cmt_queue_dc;
+      cmt_prev_enq_dc   <= cmt_enq_dc;
+      link_valid_dc     <= qm_cmt_link_valid;
+      link_index_dc     <= qm_cmt_link_index;
+      link_next_dc      <= qm_cmt_link_next;
+      prior_valid_dc    <= pop_issue;
+      prior_queue_dc    <= cand_entry_dc[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
+      prior_deq_dc      <= deq_new;
     end
   end
 
@@ -349,21 +356,25 @@ module jf_aft (
   // Pop decision
   // ==========================================================================
 
+  wire [JF_ENQREP_W-1:0] enq_replica_rd;
   wire [JF_DEQREP_W-1:0] deq_state_rd;
+  wire [JF_BACKLOG_W-1:0] head_mark_rd;
 
   wire [JF_KEY_W-1:0] cand_key = cand_entry_dc[JF_ENTRY_KEY_LSB+:JF_KEY_W];
   wire [JF_QUEUE_AW-1:0] cand_queue = cand_entry_dc[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
   wire [JF_GEN_W-1:0] cand_gen = cand_entry_dc[JF_ENTRY_GEN_LSB+:JF_GEN_W];
   wire [JF_INDEX_W-1:0] cand_index = cand_entry_dc[JF_ENTRY_INDEX_LSB+:JF_INDEX_W];
 
-  // Look-ahead data with the writes of the previous cycle forwarded
+  // Look-ahead data with the recent writes forwarded, the newest first
   wire cmt_hit = cmt_valid_dc && (cmt_queue_dc == cand_queue);
+  wire cmt_prev_hit = cmt_prev_valid_dc && (cmt_prev_queue_dc == cand_queue);
   wire link_hit = link_valid_dc && (link_index_dc == cand_index);
   wire prior_hit = prior_valid_dc && (prior_queue_dc == cand_queue);
   wire disable_hit = qm_disable_e4 && (qm_disable_queue_e4 == cand_queue);
 
-  wire [JF_ENQREP_W-1:0] enq_dc = cmt_hit ? cmt_enq_dc : qm_la_enq;
+  wire [JF_ENQREP_W-1:0] enq_dc = cmt_hit ? cmt_enq_dc : cmt_prev_hit ? cmt_prev_enq_dc : enq_replica_rd;
   wire [JF_DEQREP_W-1:0] deq_dc = prior_hit ? prior_deq_dc : deq_state_rd;
+  wire [JF_NEXT_W-1:0] next_dc = link_hit ? link_next_dc : qm_la_next;
 
   wire [JF_COUNT_W-1:0] enq_count = enq_dc[JF_ENQREP_COUNT_LSB+:JF_COUNT_W];
   wire [JF_BACKLOG_W-1:0] enq_units = enq_dc[JF_ENQREP_UNITS_LSB+:JF_BACKLOG_W];
@@ -371,10 +382,9 @@ module jf_aft (
   wire [JF_COUNT_W-1:0] deq_count = deq_dc[JF_DEQREP_COUNT_LSB+:JF_COUNT_W];
   wire [JF_BACKLOG_W-1:0] deq_units = deq_dc[JF_DEQREP_UNITS_LSB+:JF_BACKLOG_W];
   wire [JF_STALE_W-1:0] deq_dropped = deq_dc[JF_DEQREP_DROP_LSB+:JF_STALE_W];
-  wire [JF_INDEX_W-1:0] next_index =
-      link_hit ? link_next_index_dc : qm_la_next[JF_NEXT_INDEX_LSB+:JF_INDEX_W];
-  wire [JF_WKEY_W-1:0] next_wkey =
-      link_hit ? link_next_wkey_dc : qm_la_next[JF_NEXT_RANK_LSB+:JF_WKEY_W];
+  wire [JF_INDEX_W-1:0] next_index = next_dc[JF_NEXT_INDEX_LSB+:JF_INDEX_W];
+  wire [JF_WKEY_W-1:0] next_wkey = next_dc[JF_NEXT_RANK_LSB+:JF_WKEY_W];
+  wire [JF_UNITS_W-1:0] next_units = next_dc[JF_NEXT_UNITS_LSB+:JF_UNITS_W];
   wire [JF_LEN_W-1:0] head_len = qm_la_payload[JF_PAY_LEN_LSB+:JF_LEN_W];
 
   wire [JF_UNITS_W-1:0] head_units =
@@ -403,27 +413,16 @@ module jf_aft (
 
   assign deq_new = {dropped_new, units_new, count_new};
 
-  // SRPT backlog after this pop, enq_units - deq_units - head_units. The
-  // head units are folded in as len[13:6] plus a carry, and the three
-  // operands meet in one carry-save row, so a single adder follows the reads.
-  wire [JF_BACKLOG_W-1:0] minus_deq = ~deq_units;
-  wire [JF_BACKLOG_W-1:0] minus_len = ~{{(JF_BACKLOG_W - JF_LEN_W + 6) {1'b0}}, head_len[JF_LEN_W-1:6]};
-  wire [JF_BACKLOG_W-1:0] save_sum = enq_units ^ minus_deq ^ minus_len;
-  wire [JF_BACKLOG_W-2:0] save_carry =
-      (enq_units[JF_BACKLOG_W-2:0] & minus_deq[JF_BACKLOG_W-2:0]) |
-      (enq_units[JF_BACKLOG_W-2:0] & minus_len[JF_BACKLOG_W-2:0]) |
-      (minus_deq[JF_BACKLOG_W-2:0] & minus_len[JF_BACKLOG_W-2:0]);
-  wire len_round_down = ~|head_len[5:0];
-
-  // The two's complement ones enter as the free carry bit and the carry-in.
-  // The carry-in rides on an extra low bit of both operands, so the sum is
-  // one adder and not an adder followed by an increment.
-  wire [JF_BACKLOG_W:0] backlog_carried = {save_sum, 1'b1} + {save_carry, 1'b1, len_round_down};
-  wire [JF_BACKLOG_W-1:0] backlog = backlog_carried[JF_BACKLOG_W:1];
-  wire unused_backlog_bit = backlog_carried[0];
+  // SRPT backlog after this pop. Every descriptor ahead of the head has left
+  // the queue, so the backlog is the enqueue units less the head's mark.
+  wire [JF_BACKLOG_W-1:0] backlog = enq_units - head_mark_rd;
   wire backlog_over = |backlog[JF_BACKLOG_W-1:SRPT_W];
   wire [SRPT_W-1:0] backlog_sat = backlog_over ? JF_SRPT_MAX[SRPT_W-1:0] : backlog[SRPT_W-1:0];
   wire srpt_mode = (regs_policy == JF_POL_SRPT);
+
+  // Mark of the replacement
+  wire [JF_BACKLOG_W-1:0] refill_mark =
+      head_mark_rd + {{(JF_BACKLOG_W - JF_UNITS_W) {1'b0}}, next_units};
 
   // ==========================================================================
   // Entering keys
@@ -635,6 +634,25 @@ module jf_aft (
   wire [JF_QUEUE_AW-1:0] deq_wr_queue = sweep_done_q ? cand_queue : sweep_queue_q;
   wire [JF_DEQREP_W-1:0] deq_wr_data = sweep_done_q ? deq_new : {JF_DEQREP_W{1'b0}};
 
+  wire                   enq_wr_en = !sweep_done_q || cmt_valid_dc;
+  wire [JF_QUEUE_AW-1:0] enq_wr_queue = sweep_done_q ? cmt_queue_dc : sweep_queue_q;
+  wire [JF_ENQREP_W-1:0] enq_wr_data = sweep_done_q ? cmt_enq_dc : {JF_ENQREP_W{1'b0}};
+
+  // Enqueue replica, written from the registered commit bus
+  jf_ram_1r1w #(
+      .DEPTH (JF_QUEUES),
+      .WIDTH (JF_ENQREP_W),
+      .ADDR_W(JF_QUEUE_AW)
+  ) u_enq_replica (
+      .clk    (clk),
+      .wr_en  (enq_wr_en),
+      .wr_addr(enq_wr_queue),
+      .wr_data(enq_wr_data),
+      .rd_en  (cand_valid_la),
+      .rd_addr(cand_queue_la),
+      .rd_data(enq_replica_rd)
+  );
+
   // Dequeue state, read by the look-ahead
   jf_ram_1r1w #(
       .DEPTH (JF_QUEUES),
@@ -678,6 +696,26 @@ module jf_aft (
       .rd_en  (rcl_head_rd_valid),
       .rd_addr(rcl_head_rd_queue),
       .rd_data(aft_head_rd_index)
+  );
+
+  // Head mark, the enqueue units just after the live head's commit. It is
+  // written in the op cycle and read without forwarding. The entry written
+  // in the cycle of a read is young when that read's data is used, so no
+  // live pop can take it, and a stale pop does not use the mark.
+  wire [JF_BACKLOG_W-1:0] mark_wr_data = insert_push ? push_mark : refill_mark;
+
+  jf_ram_1r1w #(
+      .DEPTH (JF_QUEUES),
+      .WIDTH (JF_BACKLOG_W),
+      .ADDR_W(JF_QUEUE_AW)
+  ) u_head_mark (
+      .clk    (clk),
+      .wr_en  (enter_issue),
+      .wr_addr(op_entry[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW]),
+      .wr_data(mark_wr_data),
+      .rd_en  (cand_valid_la),
+      .rd_addr(cand_queue_la),
+      .rd_data(head_mark_rd)
   );
 
 endmodule

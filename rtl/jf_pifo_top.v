@@ -123,9 +123,9 @@ module jf_pifo_top (
   wire [      JF_GEN_W-1:0] qm_push_gen;
   wire [    JF_INDEX_W-1:0] qm_push_index;
   wire [     JF_WKEY_W-1:0] qm_push_wkey;
+  wire [  JF_BACKLOG_W-1:0] qm_push_mark;
   wire [      JF_PAY_W-1:0] qm_la_payload;
   wire [     JF_NEXT_W-1:0] qm_la_next;
-  wire [   JF_ENQREP_W-1:0] qm_la_enq;
   wire                      qm_cmt_valid;
   wire [   JF_QUEUE_AW-1:0] qm_cmt_queue;
   wire [   JF_ENQREP_W-1:0] qm_cmt_enq;
@@ -177,7 +177,6 @@ module jf_pifo_top (
   wire [               7:0] aft_push_wr_count;
   wire [               7:0] aft_push_rd_count;
   wire                      aft_la_valid;
-  wire [   JF_QUEUE_AW-1:0] aft_la_queue;
   wire [    JF_INDEX_W-1:0] aft_la_index;
   wire [   JF_DEQREP_W-1:0] aft_rep_data;
   wire                      aft_dec_valid;
@@ -291,13 +290,12 @@ module jf_pifo_top (
       .qm_push_gen         (qm_push_gen),
       .qm_push_index       (qm_push_index),
       .qm_push_wkey        (qm_push_wkey),
+      .qm_push_mark        (qm_push_mark),
       .aft_push_afull      (aft_push_afull),
       .aft_la_valid        (aft_la_valid),
-      .aft_la_queue        (aft_la_queue),
       .aft_la_index        (aft_la_index),
       .qm_la_payload       (qm_la_payload),
       .qm_la_next          (qm_la_next),
-      .qm_la_enq           (qm_la_enq),
       .qm_cmt_valid        (qm_cmt_valid),
       .qm_cmt_queue        (qm_cmt_queue),
       .qm_cmt_enq          (qm_cmt_enq),
@@ -399,21 +397,20 @@ module jf_pifo_top (
       .qm_push_gen         (qm_push_gen),
       .qm_push_index       (qm_push_index),
       .qm_push_wkey        (qm_push_wkey),
+      .qm_push_mark        (qm_push_mark),
       .aft_push_afull      (aft_push_afull),
       .aft_push_wr_count   (aft_push_wr_count),
       .aft_push_rd_count   (aft_push_rd_count),
       .aft_la_valid        (aft_la_valid),
-      .aft_la_queue        (aft_la_queue),
       .aft_la_index        (aft_la_index),
       .qm_la_payload       (qm_la_payload),
-      .qm_la_next          (qm_la_next[JF_NEXT_UNITS_LSB-1:0]),
-      .qm_la_enq           (qm_la_enq),
+      .qm_la_next          (qm_la_next),
       .qm_cmt_valid        (qm_cmt_valid),
       .qm_cmt_queue        (qm_cmt_queue),
       .qm_cmt_enq          (qm_cmt_enq),
       .qm_cmt_link_valid   (qm_cmt_link_valid),
       .qm_cmt_link_index   (qm_cmt_link_index),
-      .qm_cmt_link_next    (qm_cmt_link_next[JF_NEXT_UNITS_LSB-1:0]),
+      .qm_cmt_link_next    (qm_cmt_link_next),
       .qm_disable_e4       (qm_disable_e4),
       .qm_disable_queue_e4 (qm_disable_queue_e4),
       .qm_rep_valid        (qm_rep_valid),

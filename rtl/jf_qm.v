@@ -49,13 +49,12 @@ module jf_qm (
     qm_push_gen,
     qm_push_index,
     qm_push_wkey,
+    qm_push_mark,
     aft_push_afull,
     aft_la_valid,
-    aft_la_queue,
     aft_la_index,
     qm_la_payload,
     qm_la_next,
-    qm_la_enq,
     qm_cmt_valid,
     qm_cmt_queue,
     qm_cmt_enq,
@@ -156,15 +155,14 @@ module jf_qm (
   output wire [JF_GEN_W-1:0]       qm_push_gen;
   output wire [JF_INDEX_W-1:0]     qm_push_index;
   output wire [JF_WKEY_W-1:0]      qm_push_wkey;
+  output wire [JF_BACKLOG_W-1:0]   qm_push_mark;
   input  wire                      aft_push_afull;
 
   // Look-ahead reads
   input  wire                      aft_la_valid;
-  input  wire [JF_QUEUE_AW-1:0]    aft_la_queue;
   input  wire [JF_INDEX_W-1:0]     aft_la_index;
   output wire [JF_PAY_W-1:0]       qm_la_payload;
   output wire [JF_NEXT_W-1:0]      qm_la_next;
-  output wire [JF_ENQREP_W-1:0]    qm_la_enq;
 
   // Commit bus
   output wire                      qm_cmt_valid;
@@ -307,11 +305,9 @@ module jf_qm (
   wire [    JF_ENQST_W-1:0] st_rd_data;
   wire                      cfg_wr_en;
   wire                      st_wr_en;
-  wire                      rep_wr_en;
   wire [            AW-1:0] tbl_wr_queue;
   wire [     JF_QCFG_W-1:0] cfg_wr_data;
   wire [    JF_ENQST_W-1:0] st_wr_data;
-  wire [   JF_ENQREP_W-1:0] rep_wr_data;
   wire                      pay_wr_en;
   wire [    JF_INDEX_W-1:0] pay_wr_index;
   wire [      JF_PAY_W-1:0] pay_wr_data;
@@ -384,11 +380,9 @@ module jf_qm (
       .aft_rep_data    (aft_rep_data),
       .cfg_wr_en       (cfg_wr_en),
       .st_wr_en        (st_wr_en),
-      .rep_wr_en       (rep_wr_en),
       .tbl_wr_queue    (tbl_wr_queue),
       .cfg_wr_data     (cfg_wr_data),
       .st_wr_data      (st_wr_data),
-      .rep_wr_data     (rep_wr_data),
       .aft_dec_valid   (aft_dec_valid),
       .aft_dec_queue   (aft_dec_queue),
       .aft_dec_stale   (aft_dec_stale),
@@ -416,11 +410,9 @@ module jf_qm (
       .occ_next_e3     (occ_next_e3),
       .cmt_st_wr       (cmt_st_wr),
       .cmt_cfg_wr      (cmt_cfg_wr),
-      .cmt_rep_wr      (cmt_rep_wr),
       .cmt_qaddr       (cmt_qaddr),
       .st_new          (st_new),
       .cfg_new         (cfg_new),
-      .rep_new         (rep_new),
       .init_done       (init_done),
       .busy            (front_busy)
   );
@@ -474,6 +466,7 @@ module jf_qm (
       .qm_push_gen         (qm_push_gen),
       .qm_push_index       (qm_push_index),
       .qm_push_wkey        (qm_push_wkey),
+      .qm_push_mark        (qm_push_mark),
       .qm_disable_e4       (qm_disable_e4),
       .qm_disable_queue_e4 (qm_disable_queue_e4),
       .qm_flush_valid      (qm_flush_valid),
@@ -520,11 +513,9 @@ module jf_qm (
       .st_rd_data        (st_rd_data),
       .cfg_wr_en         (cfg_wr_en),
       .st_wr_en          (st_wr_en),
-      .rep_wr_en         (rep_wr_en),
       .tbl_wr_queue      (tbl_wr_queue),
       .cfg_wr_data       (cfg_wr_data),
       .st_wr_data        (st_wr_data),
-      .rep_wr_data       (rep_wr_data),
       .pay_wr_en         (pay_wr_en),
       .pay_wr_index      (pay_wr_index),
       .pay_wr_data       (pay_wr_data),
@@ -532,11 +523,9 @@ module jf_qm (
       .link_wr_index     (link_wr_index),
       .link_wr_next      (link_wr_next),
       .aft_la_valid      (aft_la_valid),
-      .aft_la_queue      (aft_la_queue),
       .aft_la_index      (aft_la_index),
       .qm_la_payload     (qm_la_payload),
       .qm_la_next        (qm_la_next),
-      .qm_la_enq         (qm_la_enq),
       .rcl_walk_rd_valid (rcl_walk_rd_valid),
       .rcl_walk_rd_index (rcl_walk_rd_index),
       .qm_walk_next_index(qm_walk_next_index)

@@ -51,6 +51,7 @@ module jf_qm_commit (
     qm_push_gen,
     qm_push_index,
     qm_push_wkey,
+    qm_push_mark,
     qm_disable_e4,
     qm_disable_queue_e4,
     qm_flush_valid,
@@ -147,6 +148,7 @@ module jf_qm_commit (
   output wire [JF_GEN_W-1:0]       qm_push_gen;
   output wire [JF_INDEX_W-1:0]     qm_push_index;
   output wire [JF_WKEY_W-1:0]      qm_push_wkey;
+  output wire [JF_BACKLOG_W-1:0]   qm_push_mark;
 
   // Disable and flush
   output wire                      qm_disable_e4;
@@ -465,12 +467,13 @@ module jf_qm_commit (
   // E5 : head arrival to the push FIFO
   // ==========================================================================
 
-  reg                  valid_e5;
-  reg                  head_e5;
-  reg [        AW-1:0] qaddr_e5;
-  reg [  JF_GEN_W-1:0] gen_e5;
-  reg [JF_INDEX_W-1:0] index_e5;
-  reg [ JF_WKEY_W-1:0] wkey_e5;
+  reg                    valid_e5;
+  reg                    head_e5;
+  reg [          AW-1:0] qaddr_e5;
+  reg [    JF_GEN_W-1:0] gen_e5;
+  reg [  JF_INDEX_W-1:0] index_e5;
+  reg [   JF_WKEY_W-1:0] wkey_e5;
+  reg [JF_BACKLOG_W-1:0] mark_e5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,6 +483,7 @@ module jf_qm_commit (
       gen_e5   <= {JF_GEN_W{1'b0}};
       index_e5 <= {JF_INDEX_W{1'b0}};
       wkey_e5  <= {JF_WKEY_W{1'b0}};
+      mark_e5  <= {JF_BACKLOG_W{1'b0}};
     end else begin
       valid_e5 <= accept_e4;
       head_e5  <= head_pre_e4;
@@ -487,6 +491,7 @@ module jf_qm_commit (
       gen_e5   <= gen_e4;
       index_e5 <= alloc_index;
       wkey_e5  <= rank_wkey_e4;
+      mark_e5  <= backlog_new;
     end
   end
 
@@ -500,6 +505,7 @@ module jf_qm_commit (
   assign qm_push_gen   = gen_e5;
   assign qm_push_index = index_e5;
   assign qm_push_wkey  = wkey_e5;
+  assign qm_push_mark  = mark_e5;
 
 
   assign busy          = (kind_e4 != JF_SLOT_NONE) || valid_e5;

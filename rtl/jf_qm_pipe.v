@@ -28,11 +28,9 @@ module jf_qm_pipe (
     aft_rep_data,
     cfg_wr_en,
     st_wr_en,
-    rep_wr_en,
     tbl_wr_queue,
     cfg_wr_data,
     st_wr_data,
-    rep_wr_data,
     aft_dec_valid,
     aft_dec_queue,
     aft_dec_stale,
@@ -60,11 +58,9 @@ module jf_qm_pipe (
     occ_next_e3,
     cmt_st_wr,
     cmt_cfg_wr,
-    cmt_rep_wr,
     cmt_qaddr,
     st_new,
     cfg_new,
-    rep_new,
     init_done,
     busy
 );
@@ -117,11 +113,9 @@ module jf_qm_pipe (
   input  wire [JF_DEQREP_W-1:0]    aft_rep_data;
   output wire                      cfg_wr_en;
   output wire                      st_wr_en;
-  output wire                      rep_wr_en;
   output wire [AW-1:0]             tbl_wr_queue;
   output wire [JF_QCFG_W-1:0]      cfg_wr_data;
   output wire [JF_ENQST_W-1:0]     st_wr_data;
-  output wire [JF_ENQREP_W-1:0]    rep_wr_data;
 
   // Decision bus
   input  wire                      aft_dec_valid;
@@ -155,11 +149,9 @@ module jf_qm_pipe (
   // Commit bus
   input  wire                      cmt_st_wr;
   input  wire                      cmt_cfg_wr;
-  input  wire                      cmt_rep_wr;
   input  wire [AW-1:0]             cmt_qaddr;
   input  wire [JF_ENQST_W-1:0]     st_new;
   input  wire [JF_QCFG_W-1:0]      cfg_new;
-  input  wire [JF_ENQREP_W-1:0]    rep_new;
 
   // Status
   output wire                      init_done;
@@ -535,11 +527,9 @@ module jf_qm_pipe (
 
   assign cfg_wr_en = init_busy || cmt_cfg_wr;
   assign st_wr_en = init_busy || cmt_st_wr;
-  assign rep_wr_en = init_busy || cmt_rep_wr;
   assign tbl_wr_queue = init_busy ? init_queue : cmt_qaddr;
   assign cfg_wr_data = init_busy ? CFG_RESET : cfg_new;
   assign st_wr_data = init_busy ? {JF_ENQST_W{1'b0}} : st_new;
-  assign rep_wr_data = init_busy ? {JF_ENQREP_W{1'b0}} : rep_new;
 
   assign busy = (kind_e0 != JF_SLOT_NONE) || (kind_e1 != JF_SLOT_NONE) || (kind_e2 != JF_SLOT_NONE) ||
       (kind_e3 != JF_SLOT_NONE);

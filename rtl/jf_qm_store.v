@@ -10,11 +10,9 @@ module jf_qm_store (
     st_rd_data,
     cfg_wr_en,
     st_wr_en,
-    rep_wr_en,
     tbl_wr_queue,
     cfg_wr_data,
     st_wr_data,
-    rep_wr_data,
     pay_wr_en,
     pay_wr_index,
     pay_wr_data,
@@ -22,11 +20,9 @@ module jf_qm_store (
     link_wr_index,
     link_wr_next,
     aft_la_valid,
-    aft_la_queue,
     aft_la_index,
     qm_la_payload,
     qm_la_next,
-    qm_la_enq,
     rcl_walk_rd_valid,
     rcl_walk_rd_index,
     qm_walk_next_index
@@ -50,11 +46,9 @@ module jf_qm_store (
   output wire [JF_ENQST_W-1:0]  st_rd_data;
   input  wire                   cfg_wr_en;
   input  wire                   st_wr_en;
-  input  wire                   rep_wr_en;
   input  wire [AW-1:0]          tbl_wr_queue;
   input  wire [JF_QCFG_W-1:0]   cfg_wr_data;
   input  wire [JF_ENQST_W-1:0]  st_wr_data;
-  input  wire [JF_ENQREP_W-1:0] rep_wr_data;
 
   // Commit writes
   input  wire                   pay_wr_en;
@@ -66,11 +60,9 @@ module jf_qm_store (
 
   // Look-ahead and walker reads
   input  wire                   aft_la_valid;
-  input  wire [AW-1:0]          aft_la_queue;
   input  wire [IW-1:0]          aft_la_index;
   output wire [JF_PAY_W-1:0]    qm_la_payload;
   output wire [JF_NEXT_W-1:0]   qm_la_next;
-  output wire [JF_ENQREP_W-1:0] qm_la_enq;
   input  wire                   rcl_walk_rd_valid;
   input  wire [IW-1:0]          rcl_walk_rd_index;
   output wire [IW-1:0]          qm_walk_next_index;
@@ -108,21 +100,6 @@ module jf_qm_store (
       .rd_en  (tbl_rd_en),
       .rd_addr(tbl_rd_queue),
       .rd_data(st_rd_data)
-  );
-
-  // Enqueue replica for the look-ahead
-  jf_ram_1r1w #(
-      .DEPTH (JF_QUEUES),
-      .WIDTH (JF_ENQREP_W),
-      .ADDR_W(AW)
-  ) u_enq_replica (
-      .clk    (clk),
-      .wr_en  (rep_wr_en),
-      .wr_addr(tbl_wr_queue),
-      .wr_data(rep_wr_data),
-      .rd_en  (aft_la_valid),
-      .rd_addr(aft_la_queue),
-      .rd_data(qm_la_enq)
   );
 
   // ==========================================================================

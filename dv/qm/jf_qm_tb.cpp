@@ -121,6 +121,7 @@ struct PushExpect {
   int gen     = 0;
   int32_t idx = -1;
   uint32_t wkey = 0;
+  uint32_t mark = 0;
   uint64_t id   = 0;
 };
 
@@ -253,7 +254,6 @@ class Bench {
   TreeEntry cand_;
   bool prev_cmt_valid_ = false;
   int prev_cmt_queue_ = 0;
-  uint64_t prev_cmt_enq_ = 0;
   bool prev_link_valid_ = false;
   int prev_link_index_ = 0;
   uint64_t prev_link_next_ = 0;
@@ -266,6 +266,7 @@ class Bench {
   bool pop_live_ = false;
   int pop_index_ = 0;
   std::vector<uint64_t> replica_;
+  std::vector<uint64_t> enq_replica_;
   std::deque<std::pair<uint64_t, std::pair<int, uint64_t>>> replica_writes_;
   int replica_delay_ = 0;
   uint64_t rep_out_ = 0;
@@ -567,7 +568,6 @@ void Bench::choose_candidate() {
   tree_.pop_back();
   cand_valid_    = true;
   d.aft_la_valid = 1;
-  d.aft_la_queue = static_cast<uint16_t>(cand_.queue);
   d.aft_la_index = static_cast<uint16_t>(cand_.index);
 }
 
@@ -575,12 +575,10 @@ void Bench::issue_pop() {
   Vjf_qm &d = *dut_;
   const TreeEntry &e = cand_;
 
-  // What the tracker sees: look-ahead data with the previous cycle's commit bus
-  uint64_t enq = d.qm_la_enq;
-  if (prev_cmt_valid_ && prev_cmt_queue_ == e.queue) {
-    enq = prev_cmt_enq_;
-    n_fwd_enq_++;
-  }
+  // What the tracker sees: its enqueue replica, kept from the commit bus, and
+  // the next word with the previous cycle's link forwarded
+  uint64_t enq = enq_replica_[e.queue];
+  if (prev_cmt_valid_ && prev_cmt_queue_ == e.queue) n_fwd_enq_++;
   uint64_t next = d.qm_la_next;
   if (prev_link_valid_ && prev_link_index_ == e.index) {
     next = prev_link_next_;
@@ -607,7 +605,8 @@ void Bench::issue_pop() {
     }
     uint64_t want_enq = model_.enq_word(e.queue);
     if (enq != want_enq) {
-      fail("look-ahead enqueue replica of queue %d: %011" PRIx64 ", expected %011" PRIx64, e.queue, enq, want_enq);
+      fail("enqueue replica of queue %d from the commit bus: %011" PRIx64 ", expected %011" PRIx64, e.queue, enq,
+           want_enq);
     }
     if (pop_.head.index != e.index) {
       fail("tree entry of queue %d holds index %d, head descriptor is at %d", e.queue, e.index, pop_.head.index);
@@ -874,6 +873,7 @@ void Bench::apply_commit() {
       push_expect_.gen   = model_.queue(b.queue).gen;
       push_expect_.idx   = cw_.desc.index;
       push_expect_.wkey  = cw_.desc.wkey;
+      push_expect_.mark  = model_.queue(b.queue).enq_units;
       push_expect_.id    = b.id;
     }
     return;
@@ -935,12 +935,13 @@ void Bench::check_and_apply() {
   // Head arrival pushed from E5, from the commit of the previous cycle
   if (push_expect_.valid) {
     if (!d.qm_push_valid || d.qm_push_queue != push_expect_.queue || d.qm_push_gen != push_expect_.gen ||
-        d.qm_push_wkey != push_expect_.wkey ||
+        d.qm_push_wkey != push_expect_.wkey || d.qm_push_mark != push_expect_.mark ||
         (push_expect_.idx >= 0 && static_cast<int>(d.qm_push_index) != push_expect_.idx)) {
-      fail("push of beat %" PRIu64 ": valid %d queue %d gen %d index %d wkey %08x, expected queue %d gen %d index %d "
-           "wkey %08x",
+      fail("push of beat %" PRIu64 ": valid %d queue %d gen %d index %d wkey %08x mark %06x, expected queue %d gen %d "
+           "index %d wkey %08x mark %06x",
            push_expect_.id, d.qm_push_valid, d.qm_push_queue, d.qm_push_gen, d.qm_push_index, d.qm_push_wkey,
-           push_expect_.queue, push_expect_.gen, push_expect_.idx, push_expect_.wkey);
+           d.qm_push_mark, push_expect_.queue, push_expect_.gen, push_expect_.idx, push_expect_.wkey,
+           push_expect_.mark);
     }
     if (push_expect_.idx < 0) {
       int idx = d.qm_push_index;
@@ -1088,10 +1089,10 @@ void Bench::record_handshakes() {
   // Commit bus, registered for the next look-ahead
   prev_cmt_valid_  = d.qm_cmt_valid;
   prev_cmt_queue_  = d.qm_cmt_queue;
-  prev_cmt_enq_    = d.qm_cmt_enq;
   prev_link_valid_ = d.qm_cmt_link_valid;
   prev_link_index_ = d.qm_cmt_link_index;
   prev_link_next_  = d.qm_cmt_link_next;
+  if (d.qm_cmt_valid) enq_replica_[d.qm_cmt_queue] = d.qm_cmt_enq;
 
   // Dequeue replica: read first, then this cycle's writes
   if (d.qm_rep_valid) rep_out_ = replica_[d.qm_rep_queue];
@@ -1165,6 +1166,7 @@ void Bench::do_reset(int cycles) {
   push_fifo_.clear();
   cand_valid_ = prev_cmt_valid_ = prev_link_valid_ = free_valid_ = dec_valid_ = pop_live_ = false;
   replica_.assign(kQueues, 0);
+  enq_replica_.assign(kQueues, 0);
   replica_writes_.clear();
   replica_delay_ = static_cast<int>(rng_.below(3));
   rep_out_       = 0;
@@ -1231,6 +1233,7 @@ void Bench::final_drain() {
 
 int Bench::run() {
   replica_.assign(kQueues, 0);
+  enq_replica_.assign(kQueues, 0);
   live_index_.assign(kDescs, 0);
   gen_count_.assign(kQueues, std::array<int, 4>{0, 0, 0, 0});
   dut_->clk = 0;

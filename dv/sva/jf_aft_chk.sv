@@ -7,6 +7,18 @@ module jf_aft_chk (
     rst_n,
     regs_policy,
     qm_push_valid,
+    qm_push_index,
+    qm_cmt_valid,
+    qm_cmt_queue,
+    qm_cmt_enq,
+    qm_cmt_link_valid,
+    qm_cmt_link_index,
+    qm_cmt_link_next_index,
+    enq_dc,
+    head_mark_rd,
+    mark_wr_en,
+    mark_wr_queue,
+    mark_wr_data,
     aft_push_afull,
     push_read,
     push_wait,
@@ -70,6 +82,18 @@ module jf_aft_chk (
   input logic                              rst_n;
   input logic [JF_POLICY_W-1:0]            regs_policy;
   input logic                              qm_push_valid;
+  input logic [JF_INDEX_W-1:0]             qm_push_index;
+  input logic                              qm_cmt_valid;
+  input logic [JF_QUEUE_AW-1:0]            qm_cmt_queue;
+  input logic [JF_ENQREP_W-1:0]            qm_cmt_enq;
+  input logic                              qm_cmt_link_valid;
+  input logic [JF_INDEX_W-1:0]             qm_cmt_link_index;
+  input logic [JF_INDEX_W-1:0]             qm_cmt_link_next_index;
+  input logic [JF_ENQREP_W-1:0]            enq_dc;
+  input logic [JF_BACKLOG_W-1:0]           head_mark_rd;
+  input logic                              mark_wr_en;
+  input logic [JF_QUEUE_AW-1:0]            mark_wr_queue;
+  input logic [JF_BACKLOG_W-1:0]           mark_wr_data;
   input logic                              aft_push_afull;
   input logic                              push_read;
   input logic                              push_wait;
@@ -226,6 +250,104 @@ module jf_aft_chk (
   )));
 
   // ==========================================================================
+  // Enqueue replica and head mark
+  // ==========================================================================
+
+  // Shadows from the commit bus: the enqueue replica as of the commits before
+  // this cycle, and the mark of every descriptor, the enqueue units just
+  // after its commit. A head arrival's index appears on the push bus in the
+  // cycle after its commit.
+  logic [JF_ENQREP_W-1:0] enq_shadow[JF_QUEUES];
+  logic [JF_BACKLOG_W-1:0] mark_shadow[JF_DESCS];
+
+  logic cmt_valid_past;
+  logic cmt_valid_past2;
+  logic [JF_QUEUE_AW-1:0] cmt_queue_past;
+  logic [JF_QUEUE_AW-1:0] cmt_queue_past2;
+  logic [JF_BACKLOG_W-1:0] cmt_units_past;
+  logic link_valid_past;
+  logic [JF_INDEX_W-1:0] link_index_past;
+  logic mark_wr_en_past;
+  logic [JF_QUEUE_AW-1:0] mark_wr_queue_past;
+
+  wire [JF_BACKLOG_W-1:0] cmt_units = qm_cmt_enq[JF_ENQREP_UNITS_LSB+:JF_BACKLOG_W];
+  wire [JF_QUEUE_AW-1:0] cand_queue = cand_entry_dc[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
+  wire [JF_INDEX_W-1:0] cand_index = cand_entry_dc[JF_ENTRY_INDEX_LSB+:JF_INDEX_W];
+  wire [JF_QUEUE_AW-1:0] enter_queue = tree_op_entry[JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW];
+  wire [JF_INDEX_W-1:0] enter_index = tree_op_entry[JF_ENTRY_INDEX_LSB+:JF_INDEX_W];
+  wire live_pop = aft_dec_valid && !aft_dec_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < JF_QUEUES; q++) enq_shadow[q] <= '0;
+      cmt_valid_past <= 1'b0;
+      cmt_valid_past2 <= 1'b0;
+      cmt_queue_past <= '0;
+      cmt_queue_past2 <= '0;
+      cmt_units_past <= '0;
+      link_valid_past <= 1'b0;
+      link_index_past <= '0;
+      mark_wr_en_past <= 1'b0;
+      mark_wr_queue_past <= '0;
+    end else begin
+      if (qm_cmt_valid) enq_shadow[qm_cmt_queue] <= qm_cmt_enq;
+      if (qm_cmt_link_valid) mark_shadow[qm_cmt_link_next_index] <= cmt_units;
+      if (qm_push_valid) mark_shadow[qm_push_index] <= cmt_units_past;
+      cmt_valid_past <= qm_cmt_valid;
+      cmt_valid_past2 <= cmt_valid_past;
+      cmt_queue_past <= qm_cmt_queue;
+      cmt_queue_past2 <= cmt_queue_past;
+      cmt_units_past <= cmt_units;
+      link_valid_past <= qm_cmt_link_valid;
+      link_index_past <= qm_cmt_link_index;
+      mark_wr_en_past <= mark_wr_en;
+      mark_wr_queue_past <= mark_wr_queue;
+    end
+  end
+
+  // Pops that need the forwarded units of next and the older commit forward
+  wire refill_units_forwarded = live_refill && link_valid_past && link_index_past == cand_index;
+  wire enq_second_forward = aft_dec_valid && cmt_valid_past2 && cmt_queue_past2 == cand_queue &&
+      !(cmt_valid_past && cmt_queue_past == cand_queue);
+
+  a_link_with_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) qm_cmt_link_valid |-> qm_cmt_valid);
+
+  a_push_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) qm_push_valid |-> cmt_valid_past);
+
+  // The replica is written a cycle after the commit and read a cycle before
+  // the decision, so this holds only with both forwards in place
+  a_enq_lookahead_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aft_dec_valid |-> enq_dc == enq_shadow[cand_queue]);
+
+  // One write per entering entry, at its queue, with its own mark
+  a_mark_write_on_enter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_wr_en == op_enters && (!mark_wr_en || mark_wr_queue == enter_queue));
+
+  a_mark_write_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_wr_en |-> mark_wr_data == mark_shadow[enter_index]);
+
+  a_mark_of_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_pop |-> head_mark_rd == mark_shadow[cand_index]);
+
+  // The mark is read without forwarding, because the queue of a live pop
+  // was never written in the cycle of the read
+  a_mark_needs_no_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_pop |-> !(mark_wr_en_past && mark_wr_queue_past == cand_queue));
+
+  c_refill_units_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) refill_units_forwarded);
+
+  c_enq_second_forward :
+  cover property (@(posedge clk) disable iff (!rst_n) enq_second_forward);
+
+  // ==========================================================================
   // Entering keys
   // ==========================================================================
 
@@ -280,54 +402,66 @@ module jf_aft_chk (
 endmodule
 
 bind jf_aft jf_aft_chk u_aft_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .regs_policy        (regs_policy),
-    .qm_push_valid      (qm_push_valid),
-    .aft_push_afull     (aft_push_afull),
-    .push_read          (push_read),
-    .push_wait          (push_wait),
-    .push_level         (push_level),
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .regs_policy           (regs_policy),
+    .qm_push_valid         (qm_push_valid),
+    .qm_push_index         (qm_push_index),
+    .qm_cmt_valid          (qm_cmt_valid),
+    .qm_cmt_queue          (qm_cmt_queue),
+    .qm_cmt_enq            (qm_cmt_enq),
+    .qm_cmt_link_valid     (qm_cmt_link_valid),
+    .qm_cmt_link_index     (qm_cmt_link_index),
+    .qm_cmt_link_next_index(qm_cmt_link_next[JF_NEXT_INDEX_LSB+:JF_INDEX_W]),
+    .enq_dc                (enq_dc),
+    .head_mark_rd          (head_mark_rd),
+    .mark_wr_en            (u_head_mark.wr_en),
+    .mark_wr_queue         (u_head_mark.wr_addr),
+    .mark_wr_data          (u_head_mark.wr_data),
+    .aft_push_afull        (aft_push_afull),
+    .push_read             (push_read),
+    .push_wait             (push_wait),
+    .push_level            (push_level),
     // Queue, generation and index sit at the same offsets as in an entry
-    .push_id            (push_head[0+:JF_INDEX_W+JF_GEN_W+JF_QUEUE_AW]),
-    .turn_pop_q         (turn_pop_q),
-    .tree_op_valid      (tree_op_valid),
-    .tree_op_ready      (tree_op_ready),
-    .tree_op_kind       (tree_op_kind),
-    .tree_op_entry      (tree_op_entry),
-    .tree_op_clamp      (tree_op_clamp),
-    .tree_pop_entry     (jf_pifo_top.tree_pop_entry),
-    .tree_empty         (tree_empty),
-    .cand_valid_dc      (cand_valid_dc),
-    .cand_entry_dc      (cand_entry_dc),
-    .deq_grant          (deq_grant),
-    .aft_dec_valid      (aft_dec_valid),
-    .aft_dec_stale      (aft_dec_stale),
-    .aft_dec_last       (aft_dec_last),
-    .aft_pop_valid      (aft_pop_valid),
-    .aft_stale_valid    (aft_stale_valid),
-    .aft_free_valid     (aft_free_valid),
-    .aft_free_index     (aft_free_index),
-    .aft_pop_index      (aft_pop_index),
-    .aft_clamp_valid    (aft_clamp_valid),
-    .aft_enter_wkey     (aft_enter_wkey),
-    .aft_init_done      (aft_init_done),
-    .srpt_wkey          (srpt_wkey),
-    .rank_base_w        (rank_base_w),
-    .rank_high_w        (rank_high_w),
-    .rank_sp_rb         (rank_sp_rb),
-    .rank_sp_rh         (rank_sp_rh),
-    .rank_sp_empty      (rank_sp_empty),
-    .rank_base_new      (rank_base_new),
-    .rank_base_old      (rank_base_old),
-    .rank_base_pick_old (rank_base_pick_old),
-    .rank_high_new      (rank_high_new),
-    .rank_high_old      (rank_high_old),
-    .rank_high_pick_old (rank_high_pick_old),
-    .rank_sp_rb_new     (rank_sp_rb_new),
-    .rank_sp_rb_old     (rank_sp_rb_old),
-    .rank_sp_rb_pick_old(rank_sp_rb_pick_old),
-    .rank_sp_rh_new     (rank_sp_rh_new),
-    .rank_sp_rh_old     (rank_sp_rh_old),
-    .rank_sp_rh_pick_old(rank_sp_rh_pick_old)
+    .push_id               (push_head[0+:JF_INDEX_W+JF_GEN_W+JF_QUEUE_AW]),
+    .turn_pop_q            (turn_pop_q),
+    .tree_op_valid         (tree_op_valid),
+    .tree_op_ready         (tree_op_ready),
+    .tree_op_kind          (tree_op_kind),
+    .tree_op_entry         (tree_op_entry),
+    .tree_op_clamp         (tree_op_clamp),
+    .tree_pop_entry        (jf_pifo_top.tree_pop_entry),
+    .tree_empty            (tree_empty),
+    .cand_valid_dc         (cand_valid_dc),
+    .cand_entry_dc         (cand_entry_dc),
+    .deq_grant             (deq_grant),
+    .aft_dec_valid         (aft_dec_valid),
+    .aft_dec_stale         (aft_dec_stale),
+    .aft_dec_last          (aft_dec_last),
+    .aft_pop_valid         (aft_pop_valid),
+    .aft_stale_valid       (aft_stale_valid),
+    .aft_free_valid        (aft_free_valid),
+    .aft_free_index        (aft_free_index),
+    .aft_pop_index         (aft_pop_index),
+    .aft_clamp_valid       (aft_clamp_valid),
+    .aft_enter_wkey        (aft_enter_wkey),
+    .aft_init_done         (aft_init_done),
+    .srpt_wkey             (srpt_wkey),
+    .rank_base_w           (rank_base_w),
+    .rank_high_w           (rank_high_w),
+    .rank_sp_rb            (rank_sp_rb),
+    .rank_sp_rh            (rank_sp_rh),
+    .rank_sp_empty         (rank_sp_empty),
+    .rank_base_new         (rank_base_new),
+    .rank_base_old         (rank_base_old),
+    .rank_base_pick_old    (rank_base_pick_old),
+    .rank_high_new         (rank_high_new),
+    .rank_high_old         (rank_high_old),
+    .rank_high_pick_old    (rank_high_pick_old),
+    .rank_sp_rb_new        (rank_sp_rb_new),
+    .rank_sp_rb_old        (rank_sp_rb_old),
+    .rank_sp_rb_pick_old   (rank_sp_rb_pick_old),
+    .rank_sp_rh_new        (rank_sp_rh_new),
+    .rank_sp_rh_old        (rank_sp_rh_old),
+    .rank_sp_rh_pick_old   (rank_sp_rh_pick_old)
 );

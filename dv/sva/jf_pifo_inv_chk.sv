@@ -69,7 +69,7 @@ module jf_pifo_inv_chk (
   localparam int CHILD_W  = CNT_OFF + W * CHILD_CW;
   localparam int QG_W     = JF_QUEUE_AW + JF_GEN_W;
   localparam int SUM_W    = JF_DCOUNT_W + 2;
-  localparam int PUSH_W   = JF_INDEX_W + JF_GEN_W + JF_QUEUE_AW + JF_WKEY_W;
+  localparam int PUSH_W   = JF_INDEX_W + JF_GEN_W + JF_QUEUE_AW + JF_WKEY_W + JF_BACKLOG_W;
   localparam int PUSH_GEN = JF_INDEX_W;
   localparam int PUSH_Q   = JF_INDEX_W + JF_GEN_W;
   localparam int TOUCH    = 4;
