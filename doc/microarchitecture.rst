@@ -17,11 +17,12 @@ Prefix    Module        Owns
 qm\_      jf_qm         enqueue pipeline, response FIFO, payload and next-word
                         arrays (pop copy and walker copy), pop-filled free list,
                         never-used counter, per-queue configuration, enqueue-side
-                        queue state, dequeue-side replica of enqueue counts
+                        queue state
 rank\_    jf_rank       per-queue policy state (last finish, last round), wide
                         rank computation, global and SP class windows
 aft\_     jf_aft        push FIFO, look-ahead reads, pop decision, op issue,
-                        dequeue-side queue state, its replica for qm, head table
+                        dequeue-side queue state, its replica for qm, replica of
+                        the enqueue counts, head table, head marks
 tree\_    jf_tree       PIFO levels 0 to 6, level-3 head mirror, same-cycle head
                         forwarding between RAM levels
 deq\_     jf_deq        credit balance, grant, output FIFO, dequeue stream
@@ -51,16 +52,19 @@ config            qm     enable 1, enable request 1, class 3, cost 16, budget   
                          16, cap 16
 enqueue state     qm     tail 15, enqueue count 16, enqueue units 24,            qm (E0 to E1)
                          generation 2, stale made 4, flushing 1
-enqueue replica   qm     enqueue count 16, enqueue units 24, generation 2        aft look-ahead
+enqueue replica   aft    enqueue count 16, enqueue units 24, generation 2        aft look-ahead
 policy state      rank   last finish 32, last round 29                           rank (E0 to E1)
 dequeue state     aft    dequeue count 16, dequeue units 24, stale dropped 4     aft look-ahead
 dequeue replica   aft    same fields as dequeue state                            qm (E0 to E1)
 head table        aft    head index 15                                           reclaim
+head mark         aft    mark of the live head 24                                aft look-ahead
 drop, pop counts  regs   32 each, with a read copy each                          regs
 ================= ====== ======================================================= ==============
 
 Occupancy is enqueue count minus dequeue count, modulo 2^16. Backlog is
-enqueue units minus dequeue units, modulo 2^24. Stale made and stale dropped
+enqueue units minus dequeue units, modulo 2^24. The mark of a descriptor is
+the enqueue units of its queue just after its commit, modulo 2^24, and the
+head mark of a queue is the mark of its live head. Stale made and stale dropped
 hold one bit per generation, toggled when a disable leaves an entry of that
 generation stale and when a stale pop drops it, so generation *g* has a stale
 entry in the tree while the two bits *g* differ.
@@ -115,9 +119,34 @@ otherwise. A pop in cycle *t* takes *B* when *A* is young and *A* otherwise,
 which equals *C*.
 
 The look-ahead reads, issued in cycle *t* - 1 with data in cycle *t*, are the
-payload and the next word of *C*.index, the enqueue replica and the dequeue
-state of *C*.queue. Writes made in cycle *t* - 1 are forwarded: the tracker's
-own decision, and the commit bus of ``jf_qm``.
+payload and the next word of *C*.index, and the enqueue replica, the dequeue
+state and the head mark of *C*.queue. A read returns the old word when its
+address is written in the same cycle, so recent writes are forwarded as listed
+below.
+
+=================== ================================ =========================
+Array               Written                          Forwarded into cycle *t*
+=================== ================================ =========================
+next word           commit cycle, in ``jf_qm``       link of cycle *t* - 1
+enqueue replica     cycle after the commit, from the commits of cycles *t* - 1
+                    registered commit bus            and *t* - 2, newest first
+dequeue state       decision cycle                   decision of cycle *t* - 1
+head mark           op cycle                         none
+=================== ================================ =========================
+
+The head mark needs no forwarding. A write in cycle *t* - 1 installs the live
+head of its queue, which is young in cycle *t*, so a live pop in *t* never
+takes it, and a stale pop does not use the mark.
+
+The head mark is written by every op that inserts an entry. A PUSH, and a
+REPLACE that inserts the waiting head arrival *H*, write the mark of *H*,
+which travels with it in the push FIFO (``qm_push_mark``). A REPLACE that
+inserts the next descriptor *R* of the popped queue writes the head mark plus
+the units of *R*, taken from the next word of *C* (or its forwarded link). A
+POP writes nothing. Every descriptor ahead of a live head has been popped or
+flushed, so the SRPT key of *R* is the enqueue units less the head mark,
+saturated at 32,767. It is a two-operand subtract of two ``jf_aft`` RAM
+reads, and the payload read feeds only the dequeue state and the handoff.
 
 Issue rule in cycle *t*: a pop is issued when the tree is ready, *C* is
 valid, ``deq_grant`` is high, and either no push waits or the turn is the
@@ -138,11 +167,11 @@ Work in cycle *t*                       Feeds
 stale (generation compare) and last     ``tree_op_refill``, ``tree_op_kind``, the pick of
 (carry-free zero test)                  the compare results in the tree
 refill raw key (next word, or the low   compares of the refill key along the head path
-bits of the SRPT backlog)
+bits of enqueue units less head mark)
 refill clamp outcome (pair tests of     override of the refill compares, after the
 section 5.5), SRPT saturation           forwarded-head select
-clamped keys, new dequeue state         tree node data, window update, dequeue state,
-                                        head table, decision bus
+clamped keys, new dequeue state, new    tree node data, window update, dequeue state,
+head mark                               head table, head mark, decision bus
 ======================================= ==================================================
 
 5 Inter-unit signals
@@ -188,22 +217,20 @@ qm_push_queue       qm     14
 qm_push_gen         qm     2
 qm_push_index       qm     15
 qm_push_wkey        qm     32   wide rank (units under SRPT)
+qm_push_mark        qm     24   mark of the head arrival
 aft_push_afull      aft    1    registered, fewer than 8 free push FIFO entries
 aft_push_wr_count   aft    8    push FIFO writes, modular
 aft_push_rd_count   aft    8    push FIFO reads (pushes issued), modular
 aft_la_valid        aft    1    look-ahead read enable (cycle *t* - 1)
-aft_la_queue        aft    14
 aft_la_index        aft    15
 qm_la_payload       qm     30   payload[index] in cycle *t*, no forwarding
-qm_la_next          qm     56   next word (pop copy)[index], no forwarding, of
-                                which jf_aft takes the index and rank
-qm_la_enq           qm     42   enqueue replica[queue]: {gen, units, count}
-qm_cmt_valid        qm     1    E4 changed the enqueue replica of qm_cmt_queue
+qm_la_next          qm     56   next word (pop copy)[index], no forwarding
+qm_cmt_valid        qm     1    E4 changed the enqueue counts of qm_cmt_queue
 qm_cmt_queue        qm     14
-qm_cmt_enq          qm     42   new enqueue replica value
+qm_cmt_enq          qm     42   new enqueue replica value {gen, units, count}
 qm_cmt_link_valid   qm     1    E4 wrote a next word (link behind the old tail)
 qm_cmt_link_index   qm     15   old tail
-qm_cmt_link_next    qm     56   next word written (jf_aft takes index and rank)
+qm_cmt_link_next    qm     56   next word written, every field forwarded
 qm_disable_e4       qm     1    a disable commits in this cycle (from E4 registers)
 qm_disable_queue_e4 qm     14
 qm_rep_valid        qm     1    dequeue replica read enable (E0)
@@ -219,8 +246,9 @@ aft_free_index      aft    15
 =================== ====== ==== =====================================================
 
 The commit bus and the decision bus describe the current cycle and are
-registered by the receiver before use. A stale pop changes only the dropped
-count.
+registered by the receiver before use. The enqueue replica is written from
+that register, one cycle after the commit. A stale pop changes only the
+dropped count.
 
 5.3 Reclaim
 -----------
@@ -402,11 +430,12 @@ next words, walker copy             qm      32,768        15
 pop-filled free list                qm      32,768        15
 configuration                       qm      16,384        53
 enqueue state                       qm      16,384        62
-enqueue replica                     qm      16,384        42
 policy state                        rank    16,384        61
+enqueue replica                     aft     16,384        42
 dequeue state                       aft     16,384        44
 dequeue replica                     aft     16,384        44
 head table                          aft     16,384        15
+head mark                           aft     16,384        24
 flush records                       rcl     16,384        30
 walker free list                    rcl     32,768        15
 drop and pop counters, with copies  regs    4 x 8,192     64
