@@ -382,8 +382,12 @@ clamped rank of an entering entry arrives late and is registered as it is
 pair, each test being the sign of one sum with the span folded into a
 constant (*w* - high + span, and *w* - base - span - 1), and the pick selects
 the sign bit. The pick compare then runs beside the look-ahead read instead
-of ahead of the clamp. The picked values are used only for the clamped rank,
-which goes to registers.
+of ahead of the clamp. The window limits that replace a clamped key
+(high - span and base + span) are also formed from both registers and picked
+last. The class bits of the clamped rank reach the SP live counts
+(``n[k]``) in the same cycle, so no carry chain may follow the pick compare.
+The tracker reads only the registers and picks of each pair, and the picked
+values ``rank_base_w`` to ``rank_sp_rh`` serve the rank engine alone.
 
 The tracker sends the tree both keys that an operation may insert, the head
 arrival's and the refill's, each with its clamp outcome, and

@@ -56,10 +56,6 @@ module jf_aft (
     tree_second_valid,
     tree_second_entry,
     tree_empty,
-    rank_base_w,
-    rank_high_w,
-    rank_sp_rb,
-    rank_sp_rh,
     rank_sp_empty,
     rank_base_new,
     rank_base_old,
@@ -158,10 +154,6 @@ module jf_aft (
   input  wire                            tree_empty;
 
   // Window
-  input  wire [JF_WKEY_W-1:0]            rank_base_w;
-  input  wire [JF_WKEY_W-1:0]            rank_high_w;
-  input  wire [8*JF_WROUND_W-1:0]        rank_sp_rb;
-  input  wire [8*JF_WROUND_W-1:0]        rank_sp_rh;
   input  wire [7:0]                      rank_sp_empty;
   input  wire [JF_WKEY_W-1:0]         rank_base_new;
   input  wire [JF_WKEY_W-1:0]         rank_base_old;
@@ -442,10 +434,6 @@ module jf_aft (
       .policy        (regs_policy),
       .wkey          (push_wkey),
       .tree_empty    (tree_empty),
-      .base_w        (rank_base_w),
-      .high_w        (rank_high_w),
-      .sp_rb         (rank_sp_rb),
-      .sp_rh         (rank_sp_rh),
       .sp_empty      (rank_sp_empty),
       .base_new_w    (rank_base_new),
       .base_old_w    (rank_base_old),
@@ -470,10 +458,6 @@ module jf_aft (
       .policy        (regs_policy),
       .wkey          (next_wkey),
       .tree_empty    (tree_empty),
-      .base_w        (rank_base_w),
-      .high_w        (rank_high_w),
-      .sp_rb         (rank_sp_rb),
-      .sp_rh         (rank_sp_rh),
       .sp_empty      (rank_sp_empty),
       .base_new_w    (rank_base_new),
       .base_old_w    (rank_base_old),

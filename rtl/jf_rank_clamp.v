@@ -6,10 +6,6 @@ module jf_rank_clamp (
     policy,
     wkey,
     tree_empty,
-    base_w,
-    high_w,
-    sp_rb,
-    sp_rh,
     sp_empty,
     base_new_w,
     base_old_w,
@@ -29,16 +25,13 @@ module jf_rank_clamp (
     wkey_clamped
 );
 
-`include "jf_params.vh"
-`include "jf_defs.vh"
+  `include "jf_params.vh"
+  `include "jf_defs.vh"
 
+  // verilog_format: off
   input  wire [JF_POLICY_W-1:0]          policy;
   input  wire [JF_WKEY_W-1:0]            wkey;
   input  wire                            tree_empty;
-  input  wire [JF_WKEY_W-1:0]            base_w;
-  input  wire [JF_WKEY_W-1:0]            high_w;
-  input  wire [8*JF_WROUND_W-1:0]        sp_rb;
-  input  wire [8*JF_WROUND_W-1:0]        sp_rh;
   input  wire [7:0]                      sp_empty;
   input  wire [JF_WKEY_W-1:0]            base_new_w;
   input  wire [JF_WKEY_W-1:0]            base_old_w;
@@ -56,6 +49,7 @@ module jf_rank_clamp (
   output wire [JF_KEY_W-1:0]             raw_key;
   output wire [JF_CLAMP_W-1:0]           clamp;
   output wire [JF_WKEY_W-1:0]            wkey_clamped;
+  // verilog_format: on
 
   // The window registers keep each value as a pair and a pick between them,
   // which needs a compare of its own. Each test below runs on both registers
@@ -63,6 +57,10 @@ module jf_rank_clamp (
   // and the pick only selects the sign bit, so it never waits for the picked
   // value. A key that is below the window and more than 2^31 - span above
   // its base also passes the test above, and the test below takes precedence.
+  // The window limits are formed from both registers of a pair too and
+  // picked last. The class bits of the clamped rank feed the SP class counts
+  // in the rank engine, and a carry chain behind the pick compare missed the
+  // clock there.
 
   // verilog_format: off
   localparam [JF_WKEY_W-1:0]   SPAN        = JF_WINDOW_SPAN;
@@ -91,8 +89,12 @@ module jf_rank_clamp (
   wire global_above = !tree_empty && !global_below &&
        !(base_pick_old ? above_old_sum[JF_WKEY_W-1] : above_new_sum[JF_WKEY_W-1]);
 
-  wire [JF_WKEY_W-1:0] window_low = high_w - SPAN;
-  wire [JF_WKEY_W-1:0] window_high = base_w + SPAN;
+  wire [JF_WKEY_W-1:0] floor_new = high_new_w - SPAN;
+  wire [JF_WKEY_W-1:0] floor_old = high_old_w - SPAN;
+  wire [JF_WKEY_W-1:0] ceiling_new = base_new_w + SPAN;
+  wire [JF_WKEY_W-1:0] ceiling_old = base_old_w + SPAN;
+  wire [JF_WKEY_W-1:0] window_low = high_pick_old ? floor_old : floor_new;
+  wire [JF_WKEY_W-1:0] window_high = base_pick_old ? ceiling_old : ceiling_new;
   wire [JF_WKEY_W-1:0] global_wkey = global_below ? window_low : global_above ? window_high : wkey;
 
   // ==========================================================================
@@ -101,8 +103,6 @@ module jf_rank_clamp (
 
   wire [JF_CLASS_W-1:0] sp_class = wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W];
   wire [JF_WROUND_W-1:0] sp_round = wkey[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W];
-  wire [JF_WROUND_W-1:0] class_base = sp_rb[sp_class*JF_WROUND_W+:JF_WROUND_W];
-  wire [JF_WROUND_W-1:0] class_high = sp_rh[sp_class*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WROUND_W-1:0] class_base_new = sp_rb_new[sp_class*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WROUND_W-1:0] class_base_old = sp_rb_old[sp_class*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WROUND_W-1:0] class_high_new = sp_rh_new[sp_class*JF_WROUND_W+:JF_WROUND_W];
@@ -121,8 +121,12 @@ module jf_rank_clamp (
   wire class_above = !class_empty && !class_below &&
        !(class_base_pick_old ? round_above_old[JF_WROUND_W-1] : round_above_new[JF_WROUND_W-1]);
 
-  wire [JF_WROUND_W-1:0] round_low = class_high - SP_SPAN;
-  wire [JF_WROUND_W-1:0] round_high = class_base + SP_SPAN;
+  wire [JF_WROUND_W-1:0] round_floor_new = class_high_new - SP_SPAN;
+  wire [JF_WROUND_W-1:0] round_floor_old = class_high_old - SP_SPAN;
+  wire [JF_WROUND_W-1:0] round_ceiling_new = class_base_new + SP_SPAN;
+  wire [JF_WROUND_W-1:0] round_ceiling_old = class_base_old + SP_SPAN;
+  wire [JF_WROUND_W-1:0] round_low = class_high_pick_old ? round_floor_old : round_floor_new;
+  wire [JF_WROUND_W-1:0] round_high = class_base_pick_old ? round_ceiling_old : round_ceiling_new;
   wire [JF_WROUND_W-1:0] class_round = class_below ? round_low :
                                        class_above ? round_high : sp_round;
 

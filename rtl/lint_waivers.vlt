@@ -19,12 +19,17 @@ lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: '
 lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: '*_dbg_*"
 lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: 'aft_pop_index'"
 
-// The rank engine takes only the EDF tick bits of the enqueue time, and the
-// tracker takes the index and rank of a next word but its head units from the
-// payload length, so the other bits of these buses stay open at the top level.
+// The rank engine takes only the EDF tick bits of the enqueue time, so the
+// other bits of that bus stay open at the top level.
 lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Bits of signal are not used: 'qm_time_e0'*"
-lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Bits of signal are not used: 'qm_la_next'*"
-lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Bits of signal are not used: 'qm_cmt_link_next'*"
+
+// The picked window values leave the rank engine for its unit testbench and
+// the bound invariant checker. The tracker clamps from the register pairs
+// behind them, so they have no reader in the top level.
+lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: 'rank_base_w'"
+lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: 'rank_high_w'"
+lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: 'rank_sp_rb'"
+lint_off -rule UNUSEDSIGNAL -file "*jf_pifo_top.v" -match "Signal is not used: 'rank_sp_rh'"
 
 // The response FIFO of jf_qm cannot fill, because a beat is taken only while
 // rsp_owed leaves a slot for its response, so its full flag and level stay

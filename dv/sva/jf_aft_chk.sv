@@ -47,10 +47,6 @@ module jf_aft_chk (
     aft_enter_wkey,
     aft_init_done,
     srpt_wkey,
-    rank_base_w,
-    rank_high_w,
-    rank_sp_rb,
-    rank_sp_rh,
     rank_sp_empty,
     rank_base_new,
     rank_base_old,
@@ -125,10 +121,6 @@ module jf_aft_chk (
   /* verilator lint_on UNUSEDSIGNAL */
   input logic                              aft_init_done;
   input logic [JF_WKEY_W-1:0]              srpt_wkey;
-  input logic [JF_WKEY_W-1:0]              rank_base_w;
-  input logic [JF_WKEY_W-1:0]              rank_high_w;
-  input logic [8*JF_WROUND_W-1:0]          rank_sp_rb;
-  input logic [8*JF_WROUND_W-1:0]          rank_sp_rh;
   input logic [7:0]                        rank_sp_empty;
   input logic [JF_WKEY_W-1:0]                       rank_base_new;
   input logic [JF_WKEY_W-1:0]                       rank_base_old;
@@ -370,10 +362,6 @@ module jf_aft_chk (
       .policy        (regs_policy),
       .wkey          (srpt_wkey),
       .tree_empty    (tree_empty),
-      .base_w        (rank_base_w),
-      .high_w        (rank_high_w),
-      .sp_rb         (rank_sp_rb),
-      .sp_rh         (rank_sp_rh),
       .sp_empty      (rank_sp_empty),
       .base_new_w    (rank_base_new),
       .base_old_w    (rank_base_old),
@@ -447,10 +435,6 @@ bind jf_aft jf_aft_chk u_aft_chk (
     .aft_enter_wkey        (aft_enter_wkey),
     .aft_init_done         (aft_init_done),
     .srpt_wkey             (srpt_wkey),
-    .rank_base_w           (rank_base_w),
-    .rank_high_w           (rank_high_w),
-    .rank_sp_rb            (rank_sp_rb),
-    .rank_sp_rh            (rank_sp_rh),
     .rank_sp_empty         (rank_sp_empty),
     .rank_base_new         (rank_base_new),
     .rank_base_old         (rank_base_old),
