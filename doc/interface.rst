@@ -434,7 +434,7 @@ with SLVERR. A read of an unmapped offset returns zero with SLVERR. A write to
 a read-only register is ignored and answered with OKAY. Bits outside a field
 are ignored on write and read as zero. Per-queue registers are reached through
 QSEL, which holds all 32 bits written. When QSEL is 16,384 or more, a per-queue
-access is answered with SLVERR.
+access is answered with SLVERR, and a read of it returns zero.
 
 10.2 Global registers
 ---------------------
@@ -444,7 +444,7 @@ The global registers are listed below with their reset values.
 ====== ============= ==== ============ ===============================================
 Offset Name          Type Reset        Content
 ====== ============= ==== ============ ===============================================
-0x000  ID            RO   0x4A460100   block identifier
+0x000  ID            RO   0x4A460100   31:16 0x4A46, 15:8 major, 7:0 minor version
 0x004  STATUS        RO   0            bit 0 INIT_DONE, bit 1 DRAINED, bit 2 DRAIN_REQ
 0x008  CONTROL       RW   0            bit 0 DRAIN
 0x00C  POLICY        RW   0            2:0 policy: HOST 0, SP 1, WFQ 2, EDF 3, SRPT 4
@@ -454,8 +454,8 @@ Offset Name          Type Reset        Content
 0x01C  WFQ_SHIFT     RW   0            3:0 shift of the WFQ product
 0x020  WINDOW_BASE   RO   0            15:0 smallest key in the tree (0 when empty), bit 16 not empty
 0x024  ERROR         W1C  0            bit 0 POLICY write refused, bit 1 ENABLE refused
-0x028  FREE_COUNT    RO   32768        free entries in the store
-0x02C  TREE_COUNT    RO   0            entries in the tree
+0x028  FREE_COUNT    RO   32768        15:0 free entries in the store
+0x02C  TREE_COUNT    RO   0            15:0 entries in the tree
 0x040  CNT_ACCEPTED  RO   0            beats answered ACCEPT
 0x044  CNT_QFULL     RO   0            beats answered QUEUE_FULL
 0x048  CNT_SFULL     RO   0            beats answered STORE_FULL
@@ -468,14 +468,18 @@ Offset Name          Type Reset        Content
 0x080  QSEL          RW   0            31:0 queue selected for 0x084 to 0x09C
 ====== ============= ==== ============ ===============================================
 
-The counters are 32 bits and wrap. Status values (STATUS, CREDIT_BAL,
-WINDOW_BASE, FREE_COUNT, TREE_COUNT) and counters return a value that they
-held at some cycle between the read address handshake and the read response.
-QUEUE_COUNT resets to, and is capped at, the number of queues of the build
-(16,384, or 8 in the small build). Pop counters count at the pop decision,
-before the descriptor reaches the output FIFO. A POLICY write is accepted only
-while STATUS.DRAINED is 1. Otherwise it is ignored and sets ERROR.POLICY.
-Values outside the five policies are ignored in the same way.
+ID identifies the block by the ASCII characters JF (0x4A46) in its upper half
+and gives the version in its lower half, so this release reads 0x0100 there
+(version 1.0). The counters are 32 bits and wrap. Status values (STATUS,
+CREDIT_BAL, WINDOW_BASE, FREE_COUNT, TREE_COUNT) and counters return a value
+that they held at some cycle between the read address handshake and the read
+response. QUEUE_COUNT resets to, and is capped at, the number of queues of the
+build (16,384, or 8 in the small build). Pop counters count at the pop
+decision, before the descriptor reaches the output FIFO. A POLICY write is
+accepted only while STATUS.DRAINED is 1. Otherwise it is ignored and sets
+ERROR.POLICY. Values outside the five policies are ignored in the same way.
+When a refusal and a write of one to its ERROR bit fall in the same cycle, the
+bit stays set.
 
 10.3 Per-queue registers
 ------------------------
@@ -517,23 +521,25 @@ that occurred before its read address handshake.
 
 While CONTROL.DRAIN is 1, every beat gets DISABLED and pops go on.
 STATUS.DRAIN_REQ reads DRAIN. STATUS.DRAINED reads 1 when DRAIN is set and the
-store, the tree, the walker, the push FIFO and the output FIFO are empty. A
-policy change is made by setting DRAIN, waiting for DRAINED, writing POLICY
-and clearing DRAIN. Because the tree is empty at the change, the window of
-section 7 restarts from the first new key.
+store, the tree, the walker, the push FIFO, the output FIFO, the enqueue
+pipeline and the response FIFO are empty. Responses held back by
+``m_rsp_tready`` therefore keep DRAINED at 0. A policy change is made by
+setting DRAIN, waiting for DRAINED, writing POLICY and clearing DRAIN. Because
+the tree is empty at the change, the window of section 7 restarts from the
+first new key.
 
 11 Reset and initialization
 ===========================
 
-``rst_n`` resets every register of the block asynchronously. Memories are not
-reset. After ``rst_n`` rises, an initialization sweep loads every per-queue
-table with its reset value at one queue per cycle, which takes 16,384 cycles
-plus a few. Until the sweep ends, ``s_enq_tready``, ``m_rsp_tvalid``,
-``m_deq_tvalid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
-``s_axil_bvalid`` and ``s_axil_rvalid`` stay low and credit returns are
-ignored. When it ends, ``s_enq_tready`` and the three AXI4-Lite ready signals
-rise in the same cycle, a transfer waiting on any of them is taken in that
-cycle, and STATUS.INIT_DONE reads 1 from then on.
+``rst_n`` resets every control register of the block asynchronously. Memories
+and data registers are not reset. After ``rst_n`` rises, an initialization
+sweep loads every per-queue table with its reset value at one queue per cycle,
+which takes 16,384 cycles plus a few. Until the sweep ends, ``s_enq_tready``,
+``m_rsp_tvalid``, ``m_deq_tvalid``, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` stay low and credit
+returns are ignored. When it ends, ``s_enq_tready`` and the three AXI4-Lite
+ready signals rise in the same cycle, a transfer waiting on any of them is
+taken in that cycle, and STATUS.INIT_DONE reads 1 from then on.
 
 The block has one clock domain, so a reset always resets all of it. Every
 descriptor queued or in flight is lost, the credit balance returns to its reset
