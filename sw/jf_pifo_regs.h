@@ -51,6 +51,16 @@
 /* ----------------------------------------------------------------------------
  * Fields
  * ------------------------------------------------------------------------- */
+/* ID block code and version */
+#define JF_PIFO_ID_CODE_MASK            0xFFFF0000u
+#define JF_PIFO_ID_CODE_SHIFT           16
+#define JF_PIFO_ID_VERSION_MASK         0x0000FFFFu
+#define JF_PIFO_ID_VERSION_SHIFT        0
+#define JF_PIFO_ID_MAJOR_MASK           0x0000FF00u
+#define JF_PIFO_ID_MAJOR_SHIFT          8
+#define JF_PIFO_ID_MINOR_MASK           0x000000FFu
+#define JF_PIFO_ID_MINOR_SHIFT          0
+
 #define JF_PIFO_STATUS_INIT_DONE        0x00000001u
 #define JF_PIFO_STATUS_DRAINED          0x00000002u
 #define JF_PIFO_STATUS_DRAIN_REQ        0x00000004u
@@ -65,6 +75,7 @@
 
 #define JF_PIFO_CREDIT_MASK             0x000FFFFFu
 #define JF_PIFO_CREDIT_SHIFT            0
+#define JF_PIFO_CREDIT_SIGN             0x00080000u
 
 #define JF_PIFO_WFQ_SHIFT_MASK          0x0000000Fu
 #define JF_PIFO_WFQ_SHIFT_SHIFT         0
@@ -72,6 +83,9 @@
 #define JF_PIFO_WINDOW_KEY_MASK         0x0000FFFFu
 #define JF_PIFO_WINDOW_KEY_SHIFT        0
 #define JF_PIFO_WINDOW_VALID            0x00010000u
+
+#define JF_PIFO_FREE_COUNT_MASK         0x0000FFFFu
+#define JF_PIFO_TREE_COUNT_MASK         0x0000FFFFu
 
 /* ERROR bits are cleared by writing one */
 #define JF_PIFO_ERROR_POLICY            0x00000001u
@@ -98,6 +112,9 @@
  * Reset values
  * ------------------------------------------------------------------------- */
 #define JF_PIFO_ID_VALUE                0x4A460100u
+#define JF_PIFO_ID_CODE                 0x4A46u
+#define JF_PIFO_VERSION_MAJOR           1u
+#define JF_PIFO_VERSION_MINOR           0u
 #define JF_PIFO_RESET_STATUS            0x00000000u
 #define JF_PIFO_RESET_CONTROL           0x00000000u
 #define JF_PIFO_RESET_POLICY            0x00000000u
