@@ -36,8 +36,11 @@ register file, the counters and the drain handshake. Its AXI4-Lite channels
 and the per-queue operation port sit in ``jf_regs_axil``, and each per-queue
 counter table in ``jf_regs_count_table``.
 
-All RTL includes ``jf_params.vh`` and ``jf_defs.vh`` inside the module body.
-The small build defines ``JF_CFG_SMALL`` and changes only those values.
+Every module that uses the block sizes includes ``jf_params.vh`` and
+``jf_defs.vh`` inside the module body. The library wrappers, ``jf_fifo``,
+``jf_reclaim_fifo``, ``jf_tree_node`` and ``jf_tree_argmin`` take parameters
+instead. The small build defines ``JF_CFG_SMALL`` and changes only those
+values.
 
 2 Per-queue tables
 ==================
@@ -70,7 +73,8 @@ generation stale and when a stale pop drops it, so generation *g* has a stale
 entry in the tree while the two bits *g* differ.
 
 Every unit that owns a table needing a reset value sweeps it after reset, one
-queue per cycle, and raises its ``*_init_done``. ``jf_regs`` combines them into
+queue per cycle, and raises its ``*_init_done``. The counter tables hold two
+queues in a word and sweep one word per cycle. ``jf_regs`` combines them into
 ``regs_init_done``. The tree needs no sweep because a node whose parent
 counter is zero is treated as empty whatever the RAM holds.
 
@@ -80,19 +84,23 @@ counter is zero is treated as empty whatever the RAM holds.
 A beat, a per-queue register operation or a deferred enable (a recheck) takes
 one slot of the pipeline. The pipeline never stalls. ``s_enq_tready`` is a
 registered signal that is low when the response FIFO or the push FIFO might
-overflow with the slots already in flight, when a register operation takes
-the slot, or before ``regs_init_done``. The stages are listed below.
+overflow with the slots already in flight, when a register operation or a
+recheck takes the slot, or before ``regs_init_done``. The stages are listed
+below.
 
 ===== ====================================================================
 Stage Work
 ===== ====================================================================
-E0    input register (beat, time_ns sampled at acceptance), per-queue read
-      addresses for config, enqueue state, dequeue replica, policy state
-E1    read data, forwarding of commits and pop decisions
-E2    checks, final config, WFQ multiply
-E3    rank additions (both head and backlogged variants)
-E4    commit: status, allocation, payload and next-word writes, table writes,
-      response, commit bus, flush record, register operation result
+E0    input register (beat, time_ns sampled at acceptance), reserved-bit and
+      queue-range checks, per-queue read addresses for config, enqueue state,
+      dequeue replica, policy state
+E1    read data, forwarding of commits, pop decisions and the register writes
+      in E2 and E3
+E2    final config, WFQ multiply, EDF deadline
+E3    occupancy, rank additions (both head and backlogged variants)
+E4    checks and commit: status, allocation, payload and next-word writes,
+      table writes, response, commit bus, flush record, register operation
+      result
 E5    head arrival to the push FIFO, and the same-cycle pop fix-up below
 ===== ====================================================================
 
@@ -156,22 +164,22 @@ push waits, the push becomes the replacement of a REPLACE and both are served.
 The issue decision does not depend on look-ahead data, so the next candidate
 select is early in the cycle.
 
-Everything that follows the look-ahead data in cycle *t* is kept off the
-carry chains that feed the tree. The work of cycle *t* is listed below, in
-the order in which it ends. The worst paths of the block are given in the
-tree document (Jarafuel-PIFO tree, section 3.3).
+The stale and last decision, which only picks among finished results in the
+tree, uses no carry chain. The work of cycle *t* that follows the look-ahead
+data is listed below, in the order in which it ends. The worst paths of the
+block are given in the tree document (Jarafuel-PIFO tree, section 3.3).
 
 ======================================= ==================================================
 Work in cycle *t*                       Feeds
 ======================================= ==================================================
 stale (generation compare) and last     ``tree_op_refill``, ``tree_op_kind``, the pick of
-(carry-free zero test)                  the compare results in the tree
+(carry-free zero test)                  the compare results in the tree, head table
 refill raw key (next word, or the low   compares of the refill key along the head path
 bits of enqueue units less head mark)
 refill clamp outcome (pair tests of     override of the refill compares, after the
 section 5.5), SRPT saturation           forwarded-head select
 clamped keys, new dequeue state, new    tree node data, window update, dequeue state,
-head mark                               head table, head mark, decision bus
+head mark                               head mark, decision bus
 ======================================= ==================================================
 
 5 Inter-unit signals
@@ -241,13 +249,14 @@ aft_dec_queue       aft    14
 aft_dec_stale       aft    1
 aft_dec_last        aft    1    the live pop took the last descriptor
 aft_dec_deq         aft    44   new dequeue state {dropped, units, count}
-aft_free_valid      aft    1    a live pop's index is freed
+aft_free_valid      aft    1    a live pop's index is freed, one cycle after the pop
 aft_free_index      aft    15
 =================== ====== ==== =====================================================
 
 The commit bus and the decision bus describe the current cycle and are
-registered by the receiver before use. The enqueue replica is written from
-that register, one cycle after the commit. A stale pop changes only the
+registered by the receiver before use, except ``qm_disable_e4``, which the
+tracker uses in the same cycle (section 3). The enqueue replica is written
+from that register, one cycle after the commit. A stale pop changes only the
 dropped count.
 
 5.3 Reclaim
@@ -287,11 +296,12 @@ applies a held enable, and reports the snapshot to the drop counters, so those
 counters have one update source.
 
 The head table read is decoded from registers only: the walker busy flag, the
-flag that a record has passed its stamp, the head of the record buffer and the
-recheck FIFO level. The walker copy read address is the index returned by the
-previous read, so the list is followed at one entry per cycle. That path runs
-from the read data of one RAM to the address of another within one cycle and
-cannot be registered without halving the walk rate.
+flag that a record has passed its stamp, the head of the record buffer, the
+recheck FIFO level and the flag of the last fetch of a walk. The walker copy
+read address is the index returned by the previous read, so the list is
+followed at one entry per cycle. That path runs from the read data of the
+head table or the walker copy to the walker copy read address within one
+cycle and cannot be registered without halving the walk rate.
 
 5.4 Registers
 -------------
@@ -315,8 +325,10 @@ regs_qop_field     regs   3
 regs_qop_queue     regs   14
 regs_qop_wdata     regs   32
 qm_qop_commit      qm     1    an operation commits (E4), register or recheck
-qm_qop_commit_*    qm          queue, field, write, wdata, status (interface
-                               specification, section 13.2)
+qm_qop_commit_*    qm          field and status (interface specification,
+                               section 13.2). The queue, write and wdata of
+                               the same commit go to the testbench monitor
+                               only.
 qm_qop_rdata       qm     32   register value read or after the write
 qm_drop_valid      qm     1    drop counter update
 qm_drop_queue      qm     14
@@ -377,9 +389,9 @@ aft_pop_key         aft    16
 aft_pop_payload     aft    30   payload of the popped entry
 =================== ====== ==== ===================================================
 
-The clamp module computes, from a wide rank, the policy, the window registers
-and ``tree_empty``, the final 16-bit key, the raw 16-bit key, the clamp
-outcome and the clamped wide rank. In the compare the tree treats a LOW
+The clamp module computes, from a wide rank, the policy, the window registers,
+the SP class counts (``rank_sp_empty``) and ``tree_empty``, the final 16-bit
+key, the raw 16-bit key, the clamp outcome and the clamped wide rank. In the compare the tree treats a LOW
 outcome as smaller and a HIGH outcome as larger than every entry (under SP,
 than every entry of the same class).
 
@@ -470,12 +482,10 @@ build uses it.
 The arrays of the shipped build and their macros are listed below. The last
 column gives the macros that the array would take with one entry per row.
 Every macro is a ``fakeregfile_128x64`` except the ten ``fakeregfile_32x46``
-of tree level 3. The counts were taken by Yosys from the full build with
-``JF_ASAP7_MACROS``, elaborated as ``make elab`` does but with the hierarchy
-kept, before the enqueue replica moved into ``jf_aft`` and the head mark was
-added. The two rows of those arrays follow the same tiling rule, and the sum
-of the table is the macro count of ``build/elab/full.stat`` from ``make
-elab``.
+of tree level 3. The counts were taken at commit 16aef3d by Yosys from the
+full build with ``JF_ASAP7_MACROS``, read as ``make elab`` reads it, with the
+macro instances listed by name. Their sum is the macro count of
+``build/elab/full.stat`` from ``make elab`` at the same commit.
 
 =================================== ====== ============ ========= ===== ======= ===========
 Array                               Unit   Entries      Bits      Lanes Macros  One per row
@@ -532,4 +542,5 @@ The count includes that register, so an index read in cycle *c* is counted
 from cycle *c* + 2. The pop-filled free list of ``jf_qm`` fills its four
 prefetch registers from its RAM in the same way. Its RAM controls depend on
 the list count, the prefetch fill and the freed index, which is registered
-from the decision bus, and never on the allocation of the same cycle.
+on arrival from ``aft_free_index``, and never on the allocation of the same
+cycle.
