@@ -84,9 +84,11 @@ changes while the tree is empty. Each flip-flop level, each RAM level, each
 level of ``jf_tree_ahead`` and the root outputs have their own copy of that
 register, so that no one flip-flop drives every comparator. The copies carry
 the ``keep`` attribute, because synthesis would otherwise merge them into one.
-The inserted key is compared before the clamp, and its clamp outcome overrides
-the result late in the cycle. A LOW key sorts ahead of and a HIGH key behind
-every entry of its class. A new entry sorts behind entries with an equal key.
+The flip-flop levels compare the inserted key before the clamp, and its clamp
+outcome overrides the result late in the cycle. The RAM levels compare the
+clamped key of ``tree_op_entry`` with the outcome, which travels down beside
+it. A LOW key sorts ahead of and a HIGH key behind every entry of its class. A
+new entry sorts behind entries with an equal key.
 
 A PUSH compares ``tree_op_push_key``. A POP or REPLACE may insert the waiting
 head arrival or the refill, and the tracker knows which only late in the
@@ -127,6 +129,13 @@ that child without a compare, because heap order makes it the smallest
 entry there. The smallest-counter child of every flip-flop node is kept in a
 register, and ties go to the lowest child.
 
+Each flip-flop level computes its node update for a POP or REPLACE twice, once
+with the head of the child moving up and once with the node as the operation
+leaves it otherwise. The decision whether the head moves up (for a REPLACE,
+the compare of the new entry with that head) selects the result, so the node
+update does not wait for it. At level 2 that compare may come from the
+forwarded-head select of section 3.2.
+
 2.3 Young entry
 ---------------
 
@@ -155,7 +164,7 @@ a compute stage and a write stage, as listed below for level *L*.
 Cycle         Work
 ============= ================================================================
 *t* + *L* - 3 The level above knows the branch and issues the read of the node
-              and, for POP and REPLACE, of the four child heads below it.
+              and of the four child heads below it, whatever the operation.
 *t* + *L* - 2 Compute: node update, counter update, branch of the next level.
 *t* + *L* - 1 Write stage: node and head arrays are written.
 ============= ================================================================
