@@ -459,6 +459,9 @@ reg_enable_cancel           both   a held enable cancelled before the walk
 reg_drain_policy            small  POLICY refused without DRAINED and for
                                    values above 4, DRAINED timing, a change
                                    through every policy
+reg_drained_response_held   small  DRAINED reads 0 while a DISABLED response
+                                   is held by ``m_rsp_tready`` and 1 once it
+                                   has left
 reg_counters                small  each status counter, QDROPS, QPOPS and
                                    QDEPTH against a known pattern
 reg_pop_counters            small  CNT_POPS and QPOPS count beats sent while

@@ -1378,8 +1378,8 @@ Snapshot Model::snapshot_now() const {
 }
 
 bool Model::drained_now() const {
-  return drain_ && queued_ == 0 && tree_.empty() && walks_.empty() && arrivals_.empty() &&
-         expected_deq.empty();
+  return drain_ && pipeline_.empty() && queued_ == 0 && tree_.empty() && walks_.empty() &&
+         arrivals_.empty() && expected_deq.empty() && expected_rsp.empty();
 }
 
 bool Model::idle() const {

@@ -1379,6 +1379,25 @@ JF_TEST(reg_drain_policy) {
   }
 }
 
+JF_TEST(reg_drained_response_held) {
+  h.reset();
+  h.write_quiet(REG_CONTROL, 1);
+  h.run_until([&] { return h.model().drained_now() && h.enq_waiting() == 0; }, 20000, "drain");
+  h.run(20);
+  expect(h, (h.read(REG_STATUS) & 6) == 6, "STATUS.DRAINED not set on an idle block");
+
+  // A DISABLED response held by m_rsp_tready keeps DRAINED at 0
+  h.knobs.rsp_ready = 0.0;
+  h.send(1, 64);
+  h.run(20);
+  expect(h, (h.read(REG_STATUS) & 6) == 4, "STATUS.DRAINED set while a response waits");
+  h.knobs.rsp_ready = 1.0;
+  h.run(20);
+  expect(h, (h.read(REG_STATUS) & 6) == 6, "STATUS.DRAINED not set after the response left");
+  h.write_quiet(REG_CONTROL, 0);
+  h.settle();
+}
+
 JF_TEST(reg_counters) {
   h.reset(4, false);
   uint32_t nq = queues_in_build();

@@ -49,6 +49,7 @@ TOP_SMALL_TESTS := corner_enq_last_pop corner_push_replace corner_key_wrap corne
                    sr4_srpt_remaining sr6_sp_disable_reclaim sp_class_change reg_reset_values \
                    reg_read_write \
                    reg_slverr reg_w1c_enable_refused reg_enable_cancel reg_drain_policy reg_counters \
+                   reg_drained_response_held \
                    reg_pop_counters \
                    reg_concurrent \
                    reset_first_cycle reset_mid_traffic latency_idle visibility_two_cycles \
