@@ -1376,23 +1376,43 @@ so does a survivor that is not waived.
 
 A replacement row is drawn by the same script with ``--unit`` and
 ``--class`` set to the unit and class of the row it replaces, ``--count`` to
-the number of rows replaced, and a seed not used before. The script picks the line and the operator, and the
-row's note names the row that it replaces.
+the number of rows replaced, and a seed not used before. The script picks
+the line and the operator, and the row's note names the row that it
+replaces.
 
-The run at commit 648f001 gave the outcomes below.
+Lines are drawn only from the files of the seven units in ``rtl/``. The
+shared wrappers of ``rtl/lib`` belong to no unit and carry no rows, so the
+lane packing of ``jf_ram_1r1w`` is checked by ``ram_array`` and ``ram_macro``
+and not by a mutant.
+
+The table holds the rows counted below at commit f945f03. After the merge of
+the head mark and the moved enqueue replica (16aef3d), every run row still
+found its text, and 15 of them stood on other lines. Only their line column
+was changed, so no row's text or fault differs from its draw.
+
+=========== ==== ==================================================
+State       Rows Ids
+=========== ==== ==================================================
+live        30   M01 to M04, M06 to M14, M16 to M24, M28 to M35
+waived      1    M05
+line-gone   4    M15, M25, M26, M27 (not run)
+no-build    0
+total       35
+=========== ==== ==================================================
+
+``make mutants MUTANT_JOBS=3`` at commit f945f03 gave the outcomes below.
 
 =========== ==== ==================================================
 Outcome     Rows Ids
 =========== ==== ==================================================
 killed      30   M01 to M04, M06 to M14, M16 to M24, M28 to M35
-waived      1    M05
+waived      1    M05 (survives its test)
 survived    0
-line gone   4    M15, M25, M26, M27 (not run)
 =========== ==== ==================================================
 
 Every killed row failed its own test at a testbench check against the
 reference model or a bound assertion, and none by the cycle watchdog. With
-``MUTANT_JOBS=2`` the run took 22 minutes on a loaded 8-core machine. Row M05
+``MUTANT_JOBS=3`` the run took 17 minutes on a loaded 8-core machine. Row M05
 (the turn bit between register operations and rechecks in ``jf_qm``)
 survives and is waived, because a requester that has just been granted does
 not request in the next cycle, so the two sources alternate without the bit
