@@ -1231,7 +1231,9 @@ test is listed as a known failure), or when a report line cannot be read. Its
 rules, report script and exclusion list are kept in ``dv/coverage/``. The
 per-file data, the uncovered points and the annotated sources are written to
 ``build/coverage/report/``. With ``JOBS=2`` the target took 7 to 14 minutes
-on a loaded 8-core machine, most of it in the builds.
+on a loaded 8-core machine, most of it in the builds. With ``JOBS=4
+VERILATOR_JOBS=2`` at commit 16aef3d it took 9 min 36 s at a load average of
+9 to 18.
 
 ``COV_EXCLUSIONS=files`` applies only the exclusions that name a whole file,
 which are the macro models, and writes its report to
@@ -1276,34 +1278,33 @@ assignments included. Toggle coverage is not measured. ``jf_pifo_top.v`` and
 9.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` under ``.ci/run`` at
-commit 5883d5f, on which every run passed, and again with ``JOBS=2`` at
-commit 648f001, with the same counts. The RTL did not change between the two
-commits. The first pair of columns counts every exclusion of section 9.4 out.
-The second pair leaves out only the macro models and comes from
-``make coverage COV_EXCLUSIONS=files`` at 648f001.
+The figures below were measured with ``make coverage JOBS=4
+VERILATOR_JOBS=2`` at commit 16aef3d, on which every run passed. The first
+pair of columns counts every exclusion of section 9.4 out. The second pair
+leaves out only the macro models and comes from
+``make coverage COV_EXCLUSIONS=files`` on the same runs.
 
 ======== ============== ============== ================ ================
 \        Every exclusion               Macro models only
 -------- ----------------------------- ---------------------------------
 Unit     Lines          Branches       Lines            Branches
 ======== ============== ============== ================ ================
-qm       385 of 385     158 of 158     385 of 388       158 of 161
-rank     154 of 154     103 of 103     154 of 154       103 of 103
-aft      94 of 94       66 of 66       94 of 94         66 of 66
-tree     327 of 327     160 of 160     327 of 372       160 of 165
+qm       386 of 386     156 of 156     386 of 389       156 of 159
+rank     158 of 158     111 of 111     158 of 158       111 of 111
+aft      100 of 100     72 of 72       100 of 100       72 of 72
+tree     347 of 347     177 of 177     347 of 392       177 of 182
 deq      49 of 49       20 of 20       49 of 49         20 of 20
-reclaim  89 of 89       32 of 32       89 of 89         32 of 32
+reclaim  104 of 104     42 of 42       104 of 104       42 of 42
 regs     368 of 368     164 of 164     368 of 369       164 of 165
-lib      32 of 32       24 of 24       32 of 108        24 of 60
-total    1,498 (100%)   727 (100%)     1,498 of 1,623   727 of 772
-                                       (92.3%)          (94.2%)
+lib      35 of 35       26 of 26       35 of 123        26 of 64
+total    1,547 (100%)   768 (100%)     1,547 of 1,684   768 of 815
+                                       (91.9%)          (94.2%)
 ======== ============== ============== ================ ================
 
 The points between the two pairs are the constant functions, the unreachable
 defaults, the leaf push arm and the start-only blocks of section 9.4, and none
-of them was hit. On the earlier RTL of commit 95ee9f8 the second pair gave
-93.0 percent of 1,589 lines and 94.3 percent of 752 branches. Every cover
+of them was hit. On the earlier RTL of commit 648f001 the second pair gave
+92.3 percent of 1,623 lines and 94.2 percent of 772 branches. Every cover
 point of section 5 was reached.
 
 A few points are reached by unit tests only. The register testbench holds a
