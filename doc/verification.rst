@@ -1558,13 +1558,13 @@ it starts after 6 fixed beats. Every job passed.
 =========== ============ ========== ============ ==========
 Group       Depth, reset Time (s)   Depth, beats Time (s)
 =========== ============ ========== ============ ==========
-window      24           94         28           119
-heap        24           87         28           113
-generations 23           67         27           77
-nodes       24           83         28           95
-queues      23           78         27           86
-accounting  24           62         28           81
-cover       24           33         28           32
+window      24           90         28           108
+heap        24           83         28           103
+generations 23           64         27           68
+nodes       24           75         28           84
+queues      23           74         27           86
+accounting  24           69         28           75
+cover       24           40         28           38
 =========== ============ ========== ============ ==========
 
 The tree jobs are listed below in the same way. Every tree job runs twice,
@@ -1574,14 +1574,14 @@ jobs run once for each tree group (for example ``tree_deep_sp_order``).
 ===================== =========== ========= ===== ============ ======== ========
 Jobs                  Harness     Start     Depth Engine       Host (s) SP (s)
 ===================== =========== ========= ===== ============ ======== ========
-tree_deep_*_ram_nodes tree, deep  15 pushes 22    abc bmc3     101      117
-tree_deep_*_ff_nodes  tree, deep  15 pushes 22    abc bmc3     68       85
-tree_deep_*_order     tree, deep  15 pushes 22    abc bmc3     79       116
-tree_deep_*_outputs   tree, deep  15 pushes 22    abc bmc3     37       42
-tree_*                tree, small reset     7     abc bmc3 -c  63       57
-tree_preload_*        tree, small 10 pushes 16    abc bmc3     102      144
-tree_deep_cover_*     tree, deep  15 pushes 23    smtbmc yices 144      101
-tree_cover_*          tree, small 10 pushes 16    smtbmc yices 14       14
+tree_deep_*_ram_nodes tree, deep  15 pushes 22    abc bmc3     114      136
+tree_deep_*_ff_nodes  tree, deep  15 pushes 22    abc bmc3     90       77
+tree_deep_*_order     tree, deep  15 pushes 22    abc bmc3     99       107
+tree_deep_*_outputs   tree, deep  15 pushes 22    abc bmc3     42       47
+tree_*                tree, small reset     7     abc bmc3 -c  80       73
+tree_preload_*        tree, small 10 pushes 16    abc bmc3     101      137
+tree_deep_cover_*     tree, deep  15 pushes 23    smtbmc yices 143      122
+tree_cover_*          tree, small 10 pushes 16    smtbmc yices 15       16
 ===================== =========== ========= ===== ============ ======== ========
 
 The bounded block jobs use ``abc bmc3``, and the block cover jobs
@@ -1598,13 +1598,17 @@ CaDiCaL (``bmc3 -c``) and ABC's ``dc2`` rewriting ahead of bmc3 were several
 times slower by step 25, and ``smtbmc bitwuzla`` took about 19 s per step
 from step 3 to step 7, so these three runs were stopped early.
 
-The times were taken in one ``make formal JOBS=1`` run at commit fca3304,
-one job at a time, on an 8-core machine that carried two place-and-route
-runs on 4 threads each throughout, at a load average of 7 to 12. Every job
-passed, the whole target took 40 min 12 s, and the longest jobs were
-tree_preload_sp and tree_deep_cover_host (144 s each), a quarter of the
-600-second limit. The target was not timed with ``JOBS=8``, as continuous
-integration runs it, in which the jobs share the machine.
+The times are the wall times of one ``make formal JOBS=4`` run at commit
+16aef3d, on an 8-core machine that carried two place-and-route runs and
+other builds throughout, at a load average of 11 to 15. The load limit below
+kept the jobs to one at a time, except twice, when a small tree job ran
+beside a deep one. Every job passed, the whole target took 39 min 17 s, and
+the longest jobs were tree_deep_cover_host (143 s) and tree_preload_sp
+(137 s), a quarter of the 600-second limit. An earlier
+``make formal JOBS=1`` run at commit fca3304, one job at a time at a load
+average of 7 to 12, took 40 min 12 s, with the same two jobs longest (144 s
+each). The target was not timed with ``JOBS=8``, as continuous integration
+runs it, in which the jobs share the machine.
 
 The time limit is wall time, so a job that shares its core with other
 processes reaches it sooner. In one ``make formal JOBS=4`` run at commit
@@ -1637,11 +1641,14 @@ ones fill in at the end. The longest process time leaves the limit 4.5 times
 its length for load that arrives after a job has started. The schedule was
 checked with a stand-in for SymbiYosys that sleeps for 2 s. It ran four jobs
 at a time with ``JOBS=8 FORMAL_LOAD=100``, and one at a time with ``JOBS=8``
-while the load average was about 20. A whole ``make formal`` run with this
-schedule has not been timed.
+while the load average was about 20. In the run at 16aef3d, the first whole
+run with this schedule, make started the second and third jobs of the
+order (tree_preload_sp and pifo_preload_window) last, after the shortest
+ones. The others started in their order.
 
 The slowest jobs from before the block harness drove its reset and before
-the deep tree node group was split are compared below with that run. Their
+the deep tree node group was split are compared below with the run at
+fca3304. Their
 earlier times were measured with ``make build/formal/<job>.pass``, one job
 at a time (some beside one other SymbiYosys run), on the same machine at a
 load average of 2 to 17.
@@ -1713,7 +1720,7 @@ checks in Verilator.
 ----------------------------
 
 The deep cover jobs reach the events below, at the first step given for host
-and SP order. Each event names the cycle in which it happens at a RAM level.
+and SP order, in ``make formal`` at commit 16aef3d as at earlier commits. Each event names the cycle in which it happens at a RAM level.
 
 =============================== ========================================== ==== ====
 Cover                           Event                                      Host SP
