@@ -1648,10 +1648,9 @@ ones. The others started in their order.
 
 The slowest jobs from before the block harness drove its reset and before
 the deep tree node group was split are compared below with the run at
-fca3304. Their
-earlier times were measured with ``make build/formal/<job>.pass``, one job
-at a time (some beside one other SymbiYosys run), on the same machine at a
-load average of 2 to 17.
+fca3304. Their earlier times were measured with
+``make build/formal/<job>.pass``, one job at a time (some beside one other
+SymbiYosys run), on the same machine at a load average of 2 to 17.
 
 ==================== ========== ================================
 Job                  Before (s) After (s)
@@ -1720,7 +1719,8 @@ checks in Verilator.
 ----------------------------
 
 The deep cover jobs reach the events below, at the first step given for host
-and SP order, in ``make formal`` at commit 16aef3d as at earlier commits. Each event names the cycle in which it happens at a RAM level.
+and SP order, in ``make formal`` at commit 16aef3d as at earlier commits.
+Each event names the cycle in which it happens at a RAM level.
 
 =============================== ========================================== ==== ====
 Cover                           Event                                      Host SP
