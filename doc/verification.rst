@@ -1234,7 +1234,9 @@ test is listed as a known failure), or when a report line cannot be read. Its
 rules, report script and exclusion list are kept in ``dv/coverage/``. The
 per-file data, the uncovered points and the annotated sources are written to
 ``build/coverage/report/``. With ``JOBS=2`` the target took 7 to 14 minutes
-on a loaded 8-core machine, most of it in the builds.
+on a loaded 8-core machine, most of it in the builds. With ``JOBS=4
+VERILATOR_JOBS=2`` at commit 16aef3d it took 9 min 36 s at a load average of
+9 to 18.
 
 ``COV_EXCLUSIONS=files`` applies only the exclusions that name a whole file,
 which are the macro models, and writes its report to
@@ -1279,34 +1281,33 @@ assignments included. Toggle coverage is not measured. ``jf_pifo_top.v`` and
 9.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` under ``.ci/run`` at
-commit 5883d5f, on which every run passed, and again with ``JOBS=2`` at
-commit 648f001, with the same counts. The RTL did not change between the two
-commits. The first pair of columns counts every exclusion of section 9.4 out.
-The second pair leaves out only the macro models and comes from
-``make coverage COV_EXCLUSIONS=files`` at 648f001.
+The figures below were measured with ``make coverage JOBS=4
+VERILATOR_JOBS=2`` at commit 16aef3d, on which every run passed. The first
+pair of columns counts every exclusion of section 9.4 out. The second pair
+leaves out only the macro models and comes from
+``make coverage COV_EXCLUSIONS=files`` on the same runs.
 
 ======== ============== ============== ================ ================
 \        Every exclusion               Macro models only
 -------- ----------------------------- ---------------------------------
 Unit     Lines          Branches       Lines            Branches
 ======== ============== ============== ================ ================
-qm       385 of 385     158 of 158     385 of 388       158 of 161
-rank     154 of 154     103 of 103     154 of 154       103 of 103
-aft      94 of 94       66 of 66       94 of 94         66 of 66
-tree     327 of 327     160 of 160     327 of 372       160 of 165
+qm       386 of 386     156 of 156     386 of 389       156 of 159
+rank     158 of 158     111 of 111     158 of 158       111 of 111
+aft      100 of 100     72 of 72       100 of 100       72 of 72
+tree     347 of 347     177 of 177     347 of 392       177 of 182
 deq      49 of 49       20 of 20       49 of 49         20 of 20
-reclaim  89 of 89       32 of 32       89 of 89         32 of 32
+reclaim  104 of 104     42 of 42       104 of 104       42 of 42
 regs     368 of 368     164 of 164     368 of 369       164 of 165
-lib      32 of 32       24 of 24       32 of 108        24 of 60
-total    1,498 (100%)   727 (100%)     1,498 of 1,623   727 of 772
-                                       (92.3%)          (94.2%)
+lib      35 of 35       26 of 26       35 of 123        26 of 64
+total    1,547 (100%)   768 (100%)     1,547 of 1,684   768 of 815
+                                       (91.9%)          (94.2%)
 ======== ============== ============== ================ ================
 
 The points between the two pairs are the constant functions, the unreachable
 defaults, the leaf push arm and the start-only blocks of section 9.4, and none
-of them was hit. On the earlier RTL of commit 95ee9f8 the second pair gave
-93.0 percent of 1,589 lines and 94.3 percent of 752 branches. Every cover
+of them was hit. On the earlier RTL of commit 648f001 the second pair gave
+92.3 percent of 1,623 lines and 94.2 percent of 772 branches. Every cover
 point of section 5 was reached.
 
 A few points are reached by unit tests only. The register testbench holds a
@@ -1580,13 +1581,13 @@ it starts after 6 fixed beats. Every job passed.
 =========== ============ ========== ============ ==========
 Group       Depth, reset Time (s)   Depth, beats Time (s)
 =========== ============ ========== ============ ==========
-window      24           94         28           119
-heap        24           87         28           113
-generations 23           67         27           77
-nodes       24           83         28           95
-queues      23           78         27           86
-accounting  24           62         28           81
-cover       24           33         28           32
+window      24           90         28           108
+heap        24           83         28           103
+generations 23           64         27           68
+nodes       24           75         28           84
+queues      23           74         27           86
+accounting  24           69         28           75
+cover       24           40         28           38
 =========== ============ ========== ============ ==========
 
 The tree jobs are listed below in the same way. Every tree job runs twice,
@@ -1596,14 +1597,14 @@ jobs run once for each tree group (for example ``tree_deep_sp_order``).
 ===================== =========== ========= ===== ============ ======== ========
 Jobs                  Harness     Start     Depth Engine       Host (s) SP (s)
 ===================== =========== ========= ===== ============ ======== ========
-tree_deep_*_ram_nodes tree, deep  15 pushes 22    abc bmc3     101      117
-tree_deep_*_ff_nodes  tree, deep  15 pushes 22    abc bmc3     68       85
-tree_deep_*_order     tree, deep  15 pushes 22    abc bmc3     79       116
-tree_deep_*_outputs   tree, deep  15 pushes 22    abc bmc3     37       42
-tree_*                tree, small reset     7     abc bmc3 -c  63       57
-tree_preload_*        tree, small 10 pushes 16    abc bmc3     102      144
-tree_deep_cover_*     tree, deep  15 pushes 23    smtbmc yices 144      101
-tree_cover_*          tree, small 10 pushes 16    smtbmc yices 14       14
+tree_deep_*_ram_nodes tree, deep  15 pushes 22    abc bmc3     114      136
+tree_deep_*_ff_nodes  tree, deep  15 pushes 22    abc bmc3     90       77
+tree_deep_*_order     tree, deep  15 pushes 22    abc bmc3     99       107
+tree_deep_*_outputs   tree, deep  15 pushes 22    abc bmc3     42       47
+tree_*                tree, small reset     7     abc bmc3 -c  80       73
+tree_preload_*        tree, small 10 pushes 16    abc bmc3     101      137
+tree_deep_cover_*     tree, deep  15 pushes 23    smtbmc yices 143      122
+tree_cover_*          tree, small 10 pushes 16    smtbmc yices 15       16
 ===================== =========== ========= ===== ============ ======== ========
 
 The bounded block jobs use ``abc bmc3``, and the block cover jobs
@@ -1620,13 +1621,17 @@ CaDiCaL (``bmc3 -c``) and ABC's ``dc2`` rewriting ahead of bmc3 were several
 times slower by step 25, and ``smtbmc bitwuzla`` took about 19 s per step
 from step 3 to step 7, so these three runs were stopped early.
 
-The times were taken in one ``make formal JOBS=1`` run at commit fca3304,
-one job at a time, on an 8-core machine that carried two place-and-route
-runs on 4 threads each throughout, at a load average of 7 to 12. Every job
-passed, the whole target took 40 min 12 s, and the longest jobs were
-tree_preload_sp and tree_deep_cover_host (144 s each), a quarter of the
-600-second limit. The target was not timed with ``JOBS=8``, as continuous
-integration runs it, in which the jobs share the machine.
+The times are the wall times of one ``make formal JOBS=4`` run at commit
+16aef3d, on an 8-core machine that carried two place-and-route runs and
+other builds throughout, at a load average of 11 to 15. The load limit below
+kept the jobs to one at a time, except twice, when a small tree job ran
+beside a deep one. Every job passed, the whole target took 39 min 17 s, and
+the longest jobs were tree_deep_cover_host (143 s) and tree_preload_sp
+(137 s), a quarter of the 600-second limit. An earlier
+``make formal JOBS=1`` run at commit fca3304, one job at a time at a load
+average of 7 to 12, took 40 min 12 s, with the same two jobs longest (144 s
+each). The target was not timed with ``JOBS=8``, as continuous integration
+runs it, in which the jobs share the machine.
 
 The time limit is wall time, so a job that shares its core with other
 processes reaches it sooner. In one ``make formal JOBS=4`` run at commit
@@ -1659,14 +1664,16 @@ ones fill in at the end. The longest process time leaves the limit 4.5 times
 its length for load that arrives after a job has started. The schedule was
 checked with a stand-in for SymbiYosys that sleeps for 2 s. It ran four jobs
 at a time with ``JOBS=8 FORMAL_LOAD=100``, and one at a time with ``JOBS=8``
-while the load average was about 20. A whole ``make formal`` run with this
-schedule has not been timed.
+while the load average was about 20. In the run at 16aef3d, the first whole
+run with this schedule, make started the second and third jobs of the
+order (tree_preload_sp and pifo_preload_window) last, after the shortest
+ones. The others started in their order.
 
 The slowest jobs from before the block harness drove its reset and before
-the deep tree node group was split are compared below with that run. Their
-earlier times were measured with ``make build/formal/<job>.pass``, one job
-at a time (some beside one other SymbiYosys run), on the same machine at a
-load average of 2 to 17.
+the deep tree node group was split are compared below with the run at
+fca3304. Their earlier times were measured with
+``make build/formal/<job>.pass``, one job at a time (some beside one other
+SymbiYosys run), on the same machine at a load average of 2 to 17.
 
 ==================== ========== ================================
 Job                  Before (s) After (s)
@@ -1735,7 +1742,8 @@ checks in Verilator.
 ----------------------------
 
 The deep cover jobs reach the events below, at the first step given for host
-and SP order. Each event names the cycle in which it happens at a RAM level.
+and SP order, in ``make formal`` at commit 16aef3d as at earlier commits.
+Each event names the cycle in which it happens at a RAM level.
 
 =============================== ========================================== ==== ====
 Cover                           Event                                      Host SP
