@@ -196,67 +196,47 @@ register that is low in reset and in the first cycle after it.
 
 The whole block was synthesized and timed with ``make synth`` (Yosys and
 OpenSTA, full build with the RAMs on ASAP7 macros, slow corner, 2,778 ps,
-ideal clocks, no wires) at commit 5883d5f. The worst setup slack is +52.3 ps
-and no path fails. The design takes 429,145 cells and 825,474 um2, of which
-the tree takes 202,226 cells. The worst path ending in each unit is listed
-below.
+ideal clocks, no wires) at commit 16aef3d, once with every module mapped on
+its own (``SYNTH_FLATTEN=none``, the default) and once with every unit
+mapped as one module (``SYNTH_FLATTEN=units``), as the layout flow maps the
+unit it lays out. No path fails in either. The worst path ending in each
+unit is listed below (slack in ps).
 
-========== ========== ==========================================================
-Unit       Slack (ps) Worst path ending in the unit
-========== ========== ==========================================================
-jf_tree    +52.3      payload read of the candidate, SRPT backlog of the
-                      refill, forwarded-head compare and select, level 2 node
-                      register in ``jf_tree_ff``
-jf_rank    +260.6     window register pair, pick and clamped rank of the
-                      refill, SP class live count
-jf_deq     +786.6     ``mac_credit_count`` input, grant register
-jf_regs    +1,051.3   SP round high register, clamp outcome of the push, clamp
-                      counter event register
-jf_qm      +1,304.1   root register, candidate select, next-word read enable
-jf_aft     +1,397.7   root register, candidate select, bank select register of
-                      the dequeue state
-jf_reclaim +1,432.0   decision bus register, held entry count
-outputs    +1,463.6   response FIFO pointer, ``m_rsp_tdata``
-========== ========== ==========================================================
+========== ========== ========== ======================================================
+Unit       none       units      Worst path ending in the unit (both mappings)
+========== ========== ========== ======================================================
+jf_tree    +99.6      +105.7     SP round high register of the rank window, refill
+                                 clamp in ``jf_aft``, refill compare and level 2 node
+                                 register in ``jf_tree_ff``
+jf_rank    +430.1     +134.9     window register pair, global high and base sums,
+                                 live count of the window
+jf_deq     +867.9     +768.5     ``mac_credit_count`` input, grant register
+jf_regs    +992.5     +1,018.4   SP round high register, clamp outcome, clamp counter
+                                 event register
+jf_qm      +1,263.9   +1,088.6   root register, candidate select, next-word read enable
+jf_aft     +1,335.4   +1,147.5   root register, candidate select, dequeue state bank
+                                 select or read enable
+jf_reclaim +1,447.7   +1,224.7   queue manager register, held entry count
+outputs    +1,463.6   +1,525.3   FIFO read pointer, ``m_rsp_tdata`` or ``m_deq_tdata``
+========== ========== ========== ======================================================
 
-At commit 5157bd5, before the flip-flop levels moved into ``jf_tree_ff``
-(commit 3ef51e7), ``make synth`` gave a worst slack of +182.8 ps on the same
-path. Synthesis maps every module on its own against the whole period, so
-logic on a path that crosses a module boundary is mapped for area.
-``SYNTH_FLATTEN`` selects how ``make synth`` maps the boundaries, and the
-table below gives the three ways, the first at commit 5883d5f and the others
-at commit 09c9d17, with the same logic. The layout flow maps the unit it lays
-out as one module, which is the ``units`` row.
+The block takes 455,488 cells and 603,866 um2 in the first mapping and
+416,662 cells and 600,569 um2 in the second, of which the tree takes 217,510
+and 184,831 cells. Packing narrow arrays several entries to a macro row
+(microarchitecture document, section 7) cut the area from 825,474 um2 at
+commit 5883d5f.
 
-============= ========== ========== ========== ====================================
-SYNTH_FLATTEN Worst (ps) jf_tree    jf_rank    Worst path
-============= ========== ========== ========== ====================================
-none          +52.3      +52.3      +260.6     the path of the table above
-tree          +87.1      +311.6     +87.1      tree SP mode register and its buffer
-                                               chain of about 1.2 ns, SP round base
-                                               register of the rank window
-units         -107.8     +61.2      -107.8     rank window register, clamp, serial
-                                               AND-OR chain in ``jf_aft``, SP class
-                                               live count in ``jf_rank``
-============= ========== ========== ========== ====================================
+The refill key no longer waits for the payload read. The SRPT key is the
+enqueue units less the head mark, both read in ``jf_aft``, and the refill
+decision picks between two finished updates of each flip-flop level node
+(section 2.2). The worst paths into the flip-flop levels now start at the
+window registers of the rank engine. The pick of each window pair is a
+compare of its two registers, and the clamp outcome of the refill key follows
+it before the late override in the tree. Every level keeps its own copy of
+the SP mode register, so no single register drives the comparators of the
+whole tree.
 
-The clock is missed only when every unit is mapped as one module. The SP mode
-register has since been copied per level (section 2.1), which ``make synth``
-has not yet timed. A balanced form of the chain in ``jf_aft`` is the next
-change and has not been made.
-
-The paths into the flip-flop levels share one tail. The inserted key is
-compared with the forwarded heads (about 350 ps), the head is selected (about
-350 ps) and the clamp outcome and the push or refill pick are applied, and the
-refill decision and the level 2 node update take about 800 ps. What precedes
-the compare sets the margin. The refill key from the next-word read arrives at
-about 600 ps, and its clamp outcome, which takes a further sum, is applied
-after the select. The SRPT refill key arrives last, because its low 15 bits
-come out of the three-operand backlog sum behind the payload read. The margin
-of about a tenth of the period that wires will need is therefore not yet
-reached on these paths.
-
-Since these figures were measured, every flip-flop level also updates its node
-as if the node takes the refill, and the refill decision selects between the
-two results, so the node update no longer follows the decision. ``make synth``
-has not yet timed this form.
+The margin of about a tenth of the period that wires will need (about
+280 ps) is not reached on the paths into the flip-flop levels or into the
+live count of the window. The earlier figures were +52.3 ps (``none``, commit
+5883d5f) and -107.8 ps (``units``, commit 09c9d17).
