@@ -1969,15 +1969,22 @@ simulated.
 
 ``make pnr PNR_TOP=<unit>`` runs the OpenROAD flow from synthesis to the
 final report on one unit, because the whole block is far above the 40,000
-cells that route in reasonable time and memory on this machine (429,145
-cells at full size in ``make synth`` at commit 5883d5f). ``PNR_SIZE=small``, the default, reads
+cells that route in reasonable time and memory on this machine (455,488
+cells at full size in ``make synth`` at commit 16aef3d). ``PNR_SIZE=small``, the default, reads
 ``rtl/jf_pifo_small.f`` and ``PNR_SIZE=full`` reads ``rtl/jf_pifo.f``. Both
 define ``JF_ASAP7_MACROS``, so an array above 4,096 bits is tiled onto
 fakeregfile macros, which the flow's macro placer places. Every unit is laid
 out from the same config (``syn/config.mk``) and SDC (``syn/jf_pifo.sdc``):
 a 2,778 ps clock, and port delays of 30 percent of the period (maximum) and
-5 percent (minimum) on every data port. The config is the same for every
-unit and size, and the SDC sets no timing exception.
+5 percent (minimum) on every data port. The port delays are given against a
+virtual clock (``clk_chip``) whose source latency stands for the insertion
+delay of the chip's clock tree at the registers beside the unit, and the real
+clock carries the same figure as ideal latency until the flow propagates its
+own tree. ``syn/config.mk`` sets it to 850 ps at full size, within the 730 to
+1,040 ps that the full-size ``jf_rank`` tree reached at commit ffc27e7, and to
+0 at the small size, whose units have short trees and were signed off with the
+clock at the port. The config is the same for every unit of a size, and the
+SDC sets no timing exception.
 
 ``syn/pnr_check.tcl`` runs at the end of ``make pnr`` and writes
 ``jf_signoff.rpt`` in the unit's report folder, one line per figure, ending
@@ -2129,28 +2136,32 @@ the port delays in picoseconds rather than as fractions of the period.
 13.3 Full size
 --------------
 
-The full-size netlist of ``make synth`` at commit 5883d5f gives the unit
-sizes below, with fan-out buffers and macros counted as cells. Every macro
-is a ``fakeregfile_128x64`` (8.36 by 33.6 um) except ten
+The full-size netlist of ``make synth`` at commit 16aef3d gives the unit
+sizes below, with fan-out buffers counted as cells and the macros counted
+apart. Every macro is a ``fakeregfile_128x64`` (8.36 by 33.6 um) except ten
 ``fakeregfile_32x46`` in the tree. A unit of about 40,000 cells or fewer can
 be laid out at full size on this machine.
 
 =========== ======== ======= ==============================================
 Unit        Cells    Macros  Full-size layout
 =========== ======== ======= ==============================================
-jf_deq      4,256    0       pass (section 13.1)
-jf_reclaim  20,738   384     misses the clock after placement
-jf_rank     29,588   128     misses the clock after the clock tree
-jf_regs     31,319   256     not finished (stopped)
-jf_aft      41,834   384     at the limit, not run
-jf_qm       98,283   1,408   too large
-jf_tree     202,226  186     too large
+jf_deq      4,274    0       pass (section 13.1)
+jf_reclaim  22,058   128     meets the clock after the clock tree, global
+                             routing not finished
+jf_rank     29,604   128     misses the clock after the clock tree
+jf_regs     31,310   256     misses the clock after the clock tree
+jf_aft      59,434   480     too large, not run
+jf_qm       90,695   768     too large, not run
+jf_tree     217,510  186     too large, not run
 =========== ======== ======= ==============================================
 
 ``jf_deq``, which has no macros, was laid out with the settings of the small
 build (2 um macro halo, 40 % utilization), before the full-size settings
-below were introduced. The units with macros were run with ``make pnr
-PNR_SIZE=full`` as listed below.
+(3.5 um side halo, 30 % utilization) were introduced. The units with macros
+were run with ``make pnr PNR_SIZE=full`` as listed below. The first four
+runs gave the port delays against the clock at the port. From commit 5f6fd30
+on they are given against the virtual clock ``clk_chip`` with 850 ps of
+source latency (section 13).
 
 =========== ======= ================================================================
 Run         Commit  Outcome
@@ -2162,35 +2173,50 @@ jf_reclaim  5ebd6c1 Failed in the power grid. Two macros placed 4.84 um apart le
 jf_regs     5ebd6c1 Stopped after 62 min in global placement, at an estimated
                     routing congestion of 2.4 with 46 % of the tiles over
                     capacity.
-jf_reclaim  2dc7662 Full-size settings (3.5 um side halo, 30 % utilization).
-                    Worst setup slack -1,212.9 ps after resizing, -1,167.9 ps
-                    after detailed placement and -1,398.3 ps when the clock
-                    tree step began to repair timing, -1,323.8 ps when the run
-                    was stopped in that repair after 127 min. The worst path
-                    runs from the walker count through the slot decision to
-                    the read enable of one of 384 record RAM banks.
-jf_rank     ffc27e7 Full-size settings. Worst setup slack -209.1 ps after
-                    detailed placement and -417.6 ps after the clock tree, at
-                    the ``rank_sp_rh`` output, launched from an SP round
-                    register. The clock tree has 0.73 to 1.04 ns of insertion
-                    delay, which the port delays do not include, so outputs
-                    lose it and 7,082 hold buffers were inserted on inputs.
-                    Register to register the worst setup slack is +349.5 ps.
-                    Stopped after 100 min in global routing, which still had
-                    overflow after 6 of its 30 extra iterations.
-jf_regs     4e83661 Full-size settings. Stopped after 41 min in global
-                    placement.
+jf_reclaim  2dc7662 Full-size settings, 384 macros. Worst setup slack -1,212.9 ps
+                    after resizing, -1,167.9 ps after detailed placement and
+                    -1,323.8 ps when the run was stopped in the clock tree step
+                    after 127 min. The worst path ran from the walker count
+                    through the slot decision to the read enable of one of 384
+                    record RAM banks.
+jf_rank     ffc27e7 Worst setup slack -209.1 ps after detailed placement and
+                    -417.6 ps after the clock tree, at the ``rank_sp_rh`` output,
+                    because the clock tree's 0.73 to 1.04 ns of insertion delay
+                    was charged to the outputs. Stopped in global routing after
+                    100 min.
+jf_regs     4e83661 Stopped after 41 min in global placement.
+jf_reclaim  d3c38d9 Read-ahead RAM FIFOs and packed arrays, 128 macros. Worst
+                    setup slack +206.2 ps after detailed placement and +166.1 ps
+                    after the clock tree. Global routing had overflow on the read
+                    data of the walker free list's banks, falling from about
+                    1,990 congested tiles after 5 extra iterations to 281 after
+                    15. The run was stopped at the 17th of 30 extra iterations,
+                    2 h 12 min after the start, to free the machine.
+jf_rank     5f6fd30 Worst setup slack -322.8 ps after detailed placement and
+                    -59.7 ps after the clock tree. The worst path after placement
+                    runs from the ``tree_first_entry`` input through the window
+                    update to an SP round base register. Register to register
+                    the worst slack was +617.7 ps after placement. Stopped in
+                    global routing at the 4th extra iteration, 2 h 38 min after
+                    the start.
+jf_regs     5f6fd30 Worst setup slack -934.4 ps after detailed placement and
+                    -808.7 ps after the clock tree. The worst path runs from a
+                    bank of a counter copy through the bank select of its 64
+                    macros to the AXI4-Lite read data register. Stopped in
+                    global routing, 2 h 29 min after the start.
 =========== ======= ================================================================
 
 The figures are the flow's own reports at the WC corner
-(``3_resizer.rpt``, ``3_detailed_place.rpt``, ``4_cts_final.rpt`` and the
-clock tree log). No run with macros reached detailed routing, and
-``jf_aft`` was not run at full size.
+(``3_detailed_place.rpt`` and ``4_cts_final.rpt``). No run with macros
+reached detailed routing. The RTL of ``jf_rank`` and ``jf_regs`` at commit
+5f6fd30 is the current one, and that of ``jf_reclaim`` at commit d3c38d9.
 
-Both misses come from wires across a die that the macros make several times
-larger than the small build's. In ``jf_reclaim`` the enables, addresses and
-write data of 384 banks fan out from a few control registers, so a register
-stage near each group of banks is needed, at the cost of a cycle of RAM
-latency. In ``jf_rank`` the register-to-register paths meet the clock, and
-the miss is at the ports, whose delays are given against the clock at the
-port and so leave out the unit's clock insertion delay.
+The read-ahead FIFOs and the packing closed the walker's path in
+``jf_reclaim``. The two misses left are both wires across a die that the
+macros make several times larger than the small build's. In ``jf_regs`` the
+address of a counter read fans out to 64 banks and the read data comes back
+through their bank select in the same cycle, which a register on each side
+of the banks would split. In ``jf_rank`` the tree's head entry enters the
+window update from the port, and the 30 percent input budget leaves too
+little for that update.
+

@@ -49,6 +49,18 @@ PIFO tree of 21,844 entries. The RTL is Verilog-2005, targets ASAP7 at
   drain handshake for policy changes, per-queue drop and pop counters, a
   rank-clamp counter, and AXI4-Lite registers (`sw/jf_pifo_regs.h`).
 
+## Release
+
+This is version 1.0 of the block. The ID register reads 0x4A460100, whose
+low half gives the version (major 1, minor 0), and `sw/jf_pifo_regs.h`
+carries the same fields. The release contains the RTL of every unit with its
+file lists (`rtl/`), the register header (`sw/`), the documents (`doc/`), the
+testbenches, reference model, bound checkers, coverage, mutant and gate-level
+set-ups (`dv/`), the formal harnesses (`formal/`), and the synthesis and
+layout scripts with their one config and SDC (`syn/`). Every feature of the
+requirements is built. The measured results below and the known issues at
+the end are those of this release.
+
 ## Documents
 
 The documents below are kept in doc/.
@@ -101,31 +113,35 @@ with the make target that measured it and the commit of the run.
 | SP priority inversions, 10 queues and 1,000 packets | 0 | 0 | `make test` | 10e45e2 |
 | EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | 73503fb |
 | EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | 73503fb |
-| RTL line and branch coverage | 90 % | 100 % after listed exclusions (92.3 % and 94.2 % with only the macro models left out) | `make coverage`, `COV_EXCLUSIONS=files` | 5883d5f, 648f001 |
-| one-line mutants killed | 30, at most 2 waived | 30 killed and 1 waived (M05) of the 31 rows run, 4 more rows lost their line | `make mutants` | 648f001 |
-| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run, 40 min 12 s with `JOBS=1` beside two place-and-route runs, longest job 144 s | `make formal JOBS=1` | fca3304 |
-| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +52.3 ps (aim of about +280 ps missed) | `make synth` | 5883d5f |
-| cells and area, full size with ASAP7 macros | none | 429,145 cells, 825,474 um2 | `make synth` | 5883d5f |
-| synthesized netlist of the reduced-size build, hierarchy kept (92,094 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 11 min 7 s for the whole target from an empty build directory | `make gls` | 6b7de11 |
-| same build with every unit flattened (86,432 cells), same tests | pass | pass, 10 min 39 s for the whole target from an empty build directory | `make gls SYNTH_FLATTEN=units` | 6b7de11 |
-| both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` | 6b7de11 |
+| RTL line and branch coverage | 90 % | 100 % after listed exclusions (91.9 % and 94.2 % with only the macro models left out) | `make coverage`, `COV_EXCLUSIONS=files` | 16aef3d |
+| one-line mutants killed | 30, at most 2 waived | 30 killed and 1 waived (M05) of the 31 rows run, 4 more rows lost their line | `make mutants` | f945f03 (RTL of 16aef3d) |
+| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run, 39 min 17 s with `JOBS=4` beside place-and-route runs, longest job 143 s | `make formal JOBS=4` | 16aef3d |
+| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +99.6 ps, and +105.7 ps with every unit mapped as one module (aim of about +280 ps missed) | `make synth`, `make synth SYNTH_FLATTEN=units` | 16aef3d |
+| cells and area, full size with ASAP7 macros | none | 455,488 cells, 603,866 um2, 1,946 macros | `make synth`, `make elab` | 16aef3d |
+| synthesized netlist of the reduced-size build, hierarchy kept (96,093 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 19 min for the whole target from an empty build directory on a loaded machine | `make gls` | 7db2d41 |
+| same build with every unit flattened (86,432 cells), same tests | pass | pass, 10 min 39 s for the whole target from an empty build directory (not run on the current RTL) | `make gls SYNTH_FLATTEN=units` | 6b7de11 |
+| both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` | 7db2d41, 6b7de11 |
 
 ## Timing
 
 `make synth` maps the full-size block onto ASAP7 cells and macros and times
-it at the slow corner with ideal wires. The worst path ending in each unit,
-at commit 5883d5f, is listed below (slack in ps).
+it at the slow corner with ideal wires. `SYNTH_FLATTEN=units` maps every unit
+as one module, as the layout flow maps the unit it lays out, and the default
+maps every module alone. The worst path ending in each unit, at commit
+16aef3d, is listed below (slack in ps).
 
-| Unit | Slack | Worst path ending in the unit |
-| --- | --- | --- |
-| jf_tree | +52.3 | payload read, SRPT backlog of the refill, level-2 node register |
-| jf_rank | +260.6 | window register pair, clamped rank of the refill, SP class live count |
-| jf_deq | +786.6 | `mac_credit_count` input, grant register |
-| jf_regs | +1,051.3 | SP round high register, clamp outcome, clamp counter event |
-| jf_qm | +1,304.1 | root register, candidate select, next-word read enable |
-| jf_aft | +1,397.7 | root register, candidate select, dequeue state bank select |
-| jf_reclaim | +1,432.0 | decision bus register, held entry count |
-| outputs | +1,463.6 | response FIFO pointer, `m_rsp_tdata` |
+| Unit | Default | Units | Worst path ending in the unit |
+| --- | --- | --- | --- |
+| jf_tree | +99.6 | +105.7 | SP round high register of the rank window, refill clamp, level-2 node register |
+| jf_rank | +430.1 | +134.9 | window register pair, window sums, live count of the window |
+| jf_deq | +867.9 | +768.5 | `mac_credit_count` input, grant register |
+| jf_regs | +992.5 | +1,018.4 | SP round high register, clamp outcome, clamp counter event |
+| jf_qm | +1,263.9 | +1,088.6 | root register, candidate select, next-word read enable |
+| jf_aft | +1,335.4 | +1,147.5 | root register, candidate select, dequeue state read |
+| jf_reclaim | +1,447.7 | +1,224.7 | queue manager register, held entry count |
+| outputs | +1,463.6 | +1,525.3 | FIFO read pointer, `m_rsp_tdata` or `m_deq_tdata` |
+
+The tree document (Jarafuel-PIFO tree, section 3.3) describes the paths.
 
 ## Layout
 
@@ -197,50 +213,42 @@ details.
   generated workloads (`make fidelity-sweep` on the same RTL) the gap moves
   between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads 1.43 and 1.6,
   and the fidelity workload gives the largest. One packet is 0.1 point.
-- The clock is met before placement with +52.3 ps (`make synth` at commit
-  5883d5f, whose logic is the current one), well short of the margin of about
-  280 ps, a tenth of the period, that wires are expected to take. The worst
-  path runs from the payload read of the pop candidate through the SRPT
-  backlog of the refill to a level-2 register of the tree. The figure depends
-  on how synthesis maps the module boundaries, because abc maps every module
-  alone and maps a path that leaves a module for area. With the tree as one
-  module (`make synth SYNTH_FLATTEN=tree`) the worst slack is +87.1 ps. The
-  tree's own worst path rises to +311.6 ps, and the worst path then starts at
-  the tree's SP mode register, which drives every key comparator through a
-  buffer chain of about 1.2 ns, and ends at an SP round base register of the
-  rank window. With every unit as one module
-  (`make synth SYNTH_FLATTEN=units`), as the layout flow maps the unit it
-  lays out, the clock is missed by -107.8 ps, on a path from the rank window
-  through the clamp and a serial AND-OR chain in jf_aft back to an SP class
-  live count in jf_rank. Both variants were run at commit 09c9d17, whose logic is the
-  current one. A copy of the SP mode register for each tree level, and a
-  restructured chain in jf_aft, are the next changes and have not been made.
-
-- At full size the units with macros miss the clock after placement (see
-  Layout): jf_reclaim by 1.17 ns on the fan-out from its control registers
-  to the enables of 384 record RAM banks spread over the die, and jf_rank by
-  0.42 ns at an output port. Two changes are needed and have not been made.
-  The macro tiling needs a register stage for the enables, addresses and
-  write data of each group of banks, placed near them, which adds a cycle of
-  RAM latency that every unit with macros must absorb. The SDC gives the
-  port delays against the clock at the port, so a full-size unit's output
-  is charged its own clock insertion delay of 0.7 to 1 ns, and its inputs
-  took 7,082 hold buffers in jf_rank. The port delays of a unit layout need
-  the insertion delay of the chip's clock tree. jf_qm and jf_tree, too large
-  to lay out here at full size, have the same bank fan-out and are timed
-  before placement only. No full-size run with macros reached detailed
-  routing. jf_rank's global routing still had overflow after 100 minutes,
-  the jf_regs runs were stopped in global placement, and jf_aft was not run.
-- The router's report is the only DRC of `make pnr`. The stand-alone checker
-  of the router (`drt::check_drc`) is left out because it reports false
-  violations. On the routed jf_regs, jf_deq (full size) and jf_tree layouts
-  it lists 49, 55 and 84 spacing and end-of-line markers, each at the edge of
-  the wiring window that it loads around a tile, where it sees the vias on a
-  wire but not the wire (verification document, section 13).
+- The clock is met before placement in both mappings, with +99.6 ps
+  (`make synth`) and +105.7 ps (`make synth SYNTH_FLATTEN=units`) at commit
+  16aef3d, short of the margin of about 280 ps, a tenth of the period, that
+  wires are expected to take. The worst paths run from the pair registers of
+  the rank window through the pick compare and the clamp of the refill key
+  into the level-2 node registers of the tree, and through the window sums
+  into the live count of the rank window. This is the second round of
+  timing work on these paths, and the aim is listed here as missed.
+- At full size the units with macros do not meet the clock after placement
+  (see Layout). jf_rank misses by 59.7 ps after the clock tree, on the path
+  from the `tree_first_entry` input through the window update to an SP round
+  register, and jf_regs by 808.7 ps, on the read of a counter copy through
+  the bank select of its 64 macros across the die to the AXI4-Lite read
+  data register. Both are second attempts. The changes they need are not
+  made: a register stage on the counter copies' addresses and read data
+  (their reads can take the cycles), and a register on the tree's head
+  entry ahead of the window update, which changes when the window follows
+  the root. jf_aft (480 macros) was not laid out at full size, and jf_qm
+  (768 macros) and jf_tree were not run to placement, so their full-size
+  timing rests on `make synth`, and design review finding 3 of the tree's
+  forwarding stays open. The look-ahead reads of the pop path (next word and
+  payload in jf_qm, the queue tables of jf_aft) still take their address
+  from the candidate select of the same cycle, and the walker still chases
+  its list from one RAM's read data into another RAM's read address, which
+  full-size placement of jf_qm and jf_aft would judge.
+- The sign-off check reads the stock flow's reports and runs its stock
+  commands only. It no longer traces routed nets for opens, compares the DRC
+  report with the router's markers or checks parasitic annotation, as an
+  earlier version did. The stand-alone checker of the router
+  (`drt::check_drc`) is left out because it reports false markers at the
+  edges of its tile windows (verification document, section 13).
 - Gate-level simulation covers the reduced-size build mapped with hierarchy
   kept (`make gls`) and with every unit flattened as the layout flow maps it
-  (`make gls SYNTH_FLATTEN=units`), at zero delay. Both passed at commit
-  7bed2eb. The placed and routed netlists of `make pnr`, with their buffers
+  (`make gls SYNTH_FLATTEN=units`), at zero delay. The hierarchy-kept netlist passed
+  again on the current RTL at commit 7db2d41, the flattened one at commit
+  7bed2eb only. The placed and routed netlists of `make pnr`, with their buffers
   and clock tree, have not been simulated, and only two top-level tests run.
   On either netlist only the register port checker (`jf_regs_chk`) and the
   two monitors (`jf_tree_mon`, `jf_qm_mon`) bind, because they read unit
@@ -260,19 +268,14 @@ details.
   flip-flop levels falls within it in SP order only (host order first reaches
   it at step 22). The three- and four-deep chains of the full tree are not
   proved, and the block is proved with one RAM level only.
-- `make formal` keeps about a factor of two against its 600-second job
-  limit when the jobs share the machine. The longest jobs (tree_preload_sp
-  and tree_deep_cover_host) take 144 s each in a `make formal JOBS=1` run at
-  commit fca3304, and tree_deep_cover_host took 296 s in `.ci/run` at commit
-  601b0c5, with `JOBS=8` beside three place-and-route runs.
-- Some checks are weaker than they could be. In the small build
-  `rate_same_path` measures one cycle only. `rate_q4`, `rate_q64` and
-  `corner_all_queues` accept 0.995 pops per cycle over their windows, while
-  `rate_every_cycle` and `rate_every_cycle_all` require a pop in every
-  cycle. When a reset arrives while a store-full or accept outcome is open,
-  the harness drops model errors found after that outcome (5 of 74 resets in
-  `rand_mix`). The tree testbench's reset streams drop, rather than offer
-  again, the push refused in the first cycle after a reset.
+- In the small build `rate_same_path` requires a pop in every cycle of its
+  18-cycle window but does not require the same-path share, because the
+  small tree's flip-flop levels hold 6 entries and the pattern was not
+  reached in 25 configurations. The full build requires both.
+- No mutant row lies on the head mark, the two-cycle replica forwarding or
+  the read-ahead FIFO, whose lines came after the last draw, and the RAM
+  wrappers under `rtl/lib` are not drawn from. Their faults are caught by
+  bound checkers in runs shown by hand and by the RAM unit tests.
 - Mutant M05 (the turn bit between register operations and rechecks) is
   waived: the two sources alternate without it, and their order is free at
   the ports.
