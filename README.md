@@ -49,18 +49,6 @@ PIFO tree of 21,844 entries. The RTL is Verilog-2005, targets ASAP7 at
   drain handshake for policy changes, per-queue drop and pop counters, a
   rank-clamp counter, and AXI4-Lite registers (`sw/jf_pifo_regs.h`).
 
-## Release
-
-This is version 1.0 of the block. The ID register reads 0x4A460100, whose
-low half gives the version (major 1, minor 0), and `sw/jf_pifo_regs.h`
-carries the same fields. The release contains the RTL of every unit with its
-file lists (`rtl/`), the register header (`sw/`), the documents (`doc/`), the
-testbenches, reference model, bound checkers, coverage, mutant and gate-level
-set-ups (`dv/`), the formal harnesses (`formal/`), and the synthesis and
-layout scripts with their one config and SDC (`syn/`). Every feature of the
-requirements is built. The measured results below and the known issues at
-the end are those of this release.
-
 ## Documents
 
 The documents below are kept in doc/.
@@ -149,57 +137,51 @@ Each unit is laid out alone with `make pnr PNR_TOP=<unit>`, because the
 whole block is far above the 40,000 cells that the flow routes in reasonable
 time and memory on an 8-core machine with 24 GB. The sign-off needs every net
 routed, no router DRC violation, and setup and hold slack of 0 or more at the
-WC and BC corners, at 2,778 ps with the SDC's port delays. `syn/pnr_check.tcl`
-takes the router's violation count from the flow's metrics and runs the
-stock OpenROAD commands on the final layout with the flow's SDC and
-parasitics: `design_is_routed`, `check_placement`, `check_setup` (every port
-delayed against the virtual clock and every endpoint constrained) and
-`report_check_types` at each corner. A figure that is missing or unreadable
-fails. Every unit passed at the small size (`PNR_SIZE=small`) on the current
-RTL, as the table below gives (slack in ps), under an earlier and larger
-version of the check that also traced every routed net for opens. The RTL of
-each unit is unchanged since the commit of its layout. The current check
-passes on a new jf_deq layout of the small build at commit 5f6fd30 (WC
-setup +891.0, WC hold +9.1, BC setup +1,470.5, BC hold +51.4, no DRC
-violation) and has not been run on the other layouts.
+WC and BC corners, at 2,778 ps with the SDC's port delays. The port delays
+are given against a virtual clock whose latency stands for the chip's clock
+tree at the neighbouring registers, 850 ps at full size and 0 at the small
+size (`syn/config.mk`). `syn/pnr_check.tcl` takes the router's violation
+count from the flow's metrics and runs the stock OpenROAD commands on the
+final layout with the flow's SDC and parasitics: `design_is_routed`,
+`check_placement`, `check_setup` (every port delayed against the virtual
+clock and every endpoint constrained) and `report_check_types` at each
+corner. A figure that is missing or unreadable fails.
+
+The reduced-size layouts (`PNR_SIZE=small`) are listed below (slack in ps).
+The rows marked "current" passed this check on the current RTL of their
+unit. The rows marked "earlier check" passed an earlier and larger version
+of the check, which also traced every routed net for opens, and their
+unit's RTL is unchanged since. The jf_qm and jf_aft rows give the flow's
+estimate after global routing on the current RTL, because both runs were
+stopped in detailed routing to free the machine.
 
 | Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jf_qm | small | 2977244 | 32,648 | +572.2 | +46.6 | +1,029.8 | +17.5 | 0 | pass |
-| jf_regs | small | 70f693a | 9,962 | +1,541.7 | +15.3 | +1,761.3 | +27.3 | 0 | pass |
-| jf_deq | small | c78aa9b | 3,567 | +892.2 | +13.5 | +1,473.0 | +51.4 | 0 | pass |
-| jf_aft | small | c78aa9b | 19,361 | +6.3 | +31.6 | +546.1 | +30.5 | 0 | pass |
-| jf_tree | small | bb3fbb3 | 7,317 | +552.4 | +35.3 | +1,308.5 | +35.1 | 0 | pass |
-| jf_rank | small | 846547c | 20,104 | +415.8 | +38.4 | +848.6 | +30.4 | 0 | pass |
-| jf_reclaim | small | d3b002f | 3,688 | +816.7 | +16.3 | +982.5 | +34.5 | 0 | pass |
-| jf_deq | full | d4bda8b | 4,070 | +820.6 | +11.4 | +1,442.8 | +51.4 | 0 | pass |
+| jf_tree | small | 2aadb9f | 7,743 | +617.7 | +26.5 | +1,321.1 | +36.3 | 0 | pass, current |
+| jf_reclaim | small | 2aadb9f | 3,974 | +993.6 | +14.3 | +1,057.3 | +30.9 | 0 | pass, current |
+| jf_deq | small | 5f6fd30 | 3,889 | +891.0 | +9.1 | +1,470.5 | +51.4 | 0 | pass, current |
+| jf_regs | small | 70f693a | 9,962 | +1,541.7 | +15.3 | +1,761.3 | +27.3 | 0 | pass, earlier check |
+| jf_rank | small | 846547c | 20,104 | +415.8 | +38.4 | +848.6 | +30.4 | 0 | pass, earlier check |
+| jf_deq | full | d4bda8b | 4,070 | +820.6 | +11.4 | +1,442.8 | +51.4 | 0 | pass, earlier check |
+| jf_qm | small | 16aef3d | 29,594 | +495.7 (global route) | - | - | - | - | not finished |
+| jf_aft | small | 7db2d41 | 23,436 | -6.7 (global route) | - | - | - | - | not finished, misses |
 
-At full size (`PNR_SIZE=full`) only jf_deq, which has no macros, passes.
-From `make synth` at commit 5883d5f, jf_reclaim (20,738 cells, 384 macros),
-jf_rank (29,588 cells, 128 macros) and jf_regs (31,319 cells, 256 macros)
-are small enough for a full-size layout, jf_aft (41,834 cells, 384 macros)
-is at the limit, and jf_qm (98,283 cells, 1,408 macros) and jf_tree (202,226
-cells, 186 macros) are too large. The units with macros miss the clock after
-placement at full size, as the table below gives for the runs made (slack in
-ps at the WC corner, from the flow's reports after detailed placement and
-after the clock tree).
+At full size the units with macros were run as listed below (slack in ps at
+the WC corner from the flow's reports after detailed placement and after the
+clock tree, `make pnr PNR_SIZE=full`). No run reached detailed routing.
 
-| Unit | Commit | Macros | Placed | Clock tree | Worst path |
+| Unit | Commit | Macros | Placed | Clock tree | Outcome |
 | --- | --- | --- | --- | --- | --- |
-| jf_reclaim | 2dc7662 | 384 | -1,167.9 | -1,323.8 (repair stopped after 2 h in all) | walker count through the slot decision to the read enable of a record RAM bank across the die |
-| jf_rank | ffc27e7 | 128 | -209.1 | -417.6 | SP round register to the `rank_sp_rh` output, with 0.73 to 1.04 ns of clock insertion delay that the port delays do not include (register to register +349.5) |
+| jf_reclaim | d3c38d9 | 128 | +206.2 | +166.1 | stopped in global routing at the 17th extra iteration, overflow falling |
+| jf_rank | 5f6fd30 | 128 | -322.8 | -59.7 | misses on the `tree_first_entry` input through the window update, stopped in global routing |
+| jf_regs | 5f6fd30 | 256 | -934.4 | -808.7 | misses on a counter read through the bank select of 64 macros, stopped in global routing |
 
-Neither run finished. jf_rank reached global routing, where the router
-still had overflow after 6 of its 30 extra iterations, 100 minutes after the
-start. jf_regs was first run with the small build's 2 um macro halo and 40 %
-utilization, and its global placement reached an estimated routing
-congestion of 2.4 (46 % of the routing tiles over capacity) and was stopped.
-A second run with the full-size settings was stopped in global placement.
-jf_reclaim first failed in the power grid with that halo, because two macros
-left a row channel of 0.8 um, so full-size layouts now use a 3.5 um side
-halo and 30 % utilization (syn/config.mk). jf_aft was not run at full size.
-The verification document (Jarafuel-PIFO verification, section 13) gives the
-details.
+The RTL of each run is the current RTL of its unit. jf_aft (59,434 cells and
+480 macros in `make synth`), jf_qm and jf_tree are too large to lay out here
+at full size and were not run. The read-ahead FIFOs and the packed arrays
+took jf_reclaim from -1,167.9 ps (commit 2dc7662, 384 macros) to +206.2 ps
+after placement. The verification document (Jarafuel-PIFO verification,
+section 13) gives the details and the earlier runs.
 
 ## Known issues
 
@@ -238,6 +220,14 @@ details.
   from the candidate select of the same cycle, and the walker still chases
   its list from one RAM's read data into another RAM's read address, which
   full-size placement of jf_qm and jf_aft would judge.
+- The reduced-size layouts of jf_qm and jf_aft on the current RTL were
+  stopped in detailed routing, so neither has passed the sign-off on it. The
+  flow estimated +495.7 ps for jf_qm and -6.7 ps for jf_aft after global
+  routing. The jf_aft miss is on the path from the `qm_la_next` input
+  through the refill clamp to the `tree_op_entry` output, which crosses the
+  unit between the two 30 % port budgets (its earlier layout at commit
+  c78aa9b passed with +6.3 ps on a like path). The jf_regs and jf_rank
+  layouts of the reduced size passed the earlier version of the check only.
 - The sign-off check reads the stock flow's reports and runs its stock
   commands only. It no longer traces routed nets for opens, compares the DRC
   report with the router's markers or checks parasitic annotation, as an
