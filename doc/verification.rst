@@ -2053,30 +2053,36 @@ takes in the tile at x = 0 to 3.99 um, whose window ends at 7.99 um.
 13.1 Results
 ------------
 
-The units below were laid out with ``make pnr`` on a shared 8-core machine,
-with ``PNR_CORES=4`` for ``jf_qm`` and ``PNR_CORES=6`` for the others,
-so the run times are long. Slack is in picoseconds.
+The units below were laid out with ``make pnr`` on a shared 8-core machine.
+Slack is in picoseconds. The first three rows were checked with the current
+version of the check. The next rows were checked with an earlier version,
+which read the project SDC and also traced the wires and pin shapes of every
+routed net for opens, compared the router's DRC report with its markers in
+the layout and checked that every net was annotated with parasitics. The RTL
+of each of these units is unchanged since the commit of its layout.
 
-========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
-Unit       Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Run time   Result
-========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
-jf_qm      small 2977244 32,648 4,568.1  +572.2   +46.6   +1,029.8 +17.5   0   1 h 43 min pass
-jf_regs    small 70f693a 9,962  1,390.6  +1,541.7 +15.3   +1,761.3 +27.3   0   21 min     pass
-jf_deq     small c78aa9b 3,567  470.6    +892.2   +13.5   +1,473.0 +51.4   0   21 min     pass
-jf_aft     small c78aa9b 19,361 2,252.2  +6.3     +31.6   +546.1   +30.5   0   65 min     pass
-jf_tree    small bb3fbb3 7,317  939.6    +552.4   +35.3   +1,308.5 +35.1   0   27 min     pass
-jf_rank    small 846547c 20,104 2,507.8  +415.8   +38.4   +848.6   +30.4   0   51 min     pass
-jf_reclaim small d3b002f 3,688  516.2    +816.7   +16.3   +982.5   +34.5   0   12 min     pass
-jf_deq     full  d4bda8b 4,070  542.7    +820.6   +11.4   +1,442.8 +51.4   0   12 min     pass
-========== ===== ======= ====== ======== ======== ======= ======== ======= === ========== ======
+========== ===== ======= ====== ======== ======== ======= ======== ======= === ======
+Unit       Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Result
+========== ===== ======= ====== ======== ======== ======= ======== ======= === ======
+jf_tree    small 2aadb9f 7,743  993.9    +617.7   +26.5   +1,321.1 +36.3   0   pass
+jf_reclaim small 2aadb9f 3,974  557.0    +993.6   +14.3   +1,057.3 +30.9   0   pass
+jf_deq     small 5f6fd30 3,889  -        +891.0   +9.1    +1,470.5 +51.4   0   pass
+jf_regs    small 70f693a 9,962  1,390.6  +1,541.7 +15.3   +1,761.3 +27.3   0   pass
+jf_rank    small 846547c 20,104 2,507.8  +415.8   +38.4   +848.6   +30.4   0   pass
+jf_deq     full  d4bda8b 4,070  542.7    +820.6   +11.4   +1,442.8 +51.4   0   pass
+========== ===== ======= ====== ======== ======== ======= ======== ======= === ======
 
-The RTL of every unit is unchanged since the commit of its layout. The
-figures come from an earlier version of the check, which read the project
-SDC and also traced the wires and pin shapes of every routed net for opens,
-compared the router's DRC report with its markers in the layout and checked
-that every net was annotated with parasitics. These layouts have not been
-checked with the current version. An earlier ``jf_regs`` layout at commit
-ef01632 and an earlier ``jf_qm`` layout at commit 7240818 had also passed.
+Two runs on the current RTL were stopped in detailed routing to free the
+machine, with the flow's worst setup slack at the WC corner as listed below.
+``jf_qm`` (29,594 cells at commit 16aef3d) gave +499.9 after the clock tree
+and +495.7 after global routing. ``jf_aft`` (23,436 cells at commit 7db2d41)
+gave +1.7 after the clock tree and -6.7 after global routing, on the path
+from the ``qm_la_next`` input through the refill clamp to the
+``tree_op_entry`` output. Earlier layouts of both passed: ``jf_qm`` at
+commit 2977244 (+572.2) and ``jf_aft`` at commit c78aa9b (+6.3), before the
+enqueue replica moved into ``jf_aft``. A new ``jf_regs`` and a new
+``jf_rank`` run of the small build, made to check them with the current
+version, were stopped in detailed routing as well.
 
 The current check was run on a new ``jf_deq`` layout of the small build at
 commit 5f6fd30 (``make pnr PNR_TOP=jf_deq PNR_CORES=2``, 29 min in all, of
@@ -2101,10 +2107,11 @@ BC hold slack (ps)    51.37
 The flow's own final report (``6_finish.rpt``) gives 891.02 ps as the worst
 setup slack over both corners.
 
-The worst setup path of ``jf_aft`` ends at the ``aft_enter_wkey`` output,
-with 6.3 ps left of the budget that the 30 percent output delay leaves,
-because the key is clamped in the cycle it leaves the unit. The worst setup
-path of ``jf_qm`` ends at the ``qm_cmt_enq`` output in the same way.
+In the earlier layouts the worst setup path of ``jf_aft`` ended at the
+``aft_enter_wkey`` output, with 6.3 ps left of the budget that the 30 percent
+output delay leaves, because the key is clamped in the cycle it leaves the
+unit. The worst setup path of ``jf_qm`` ended at the ``qm_cmt_enq`` output in
+the same way.
 
 13.2 Runs on faulty layouts
 ---------------------------
