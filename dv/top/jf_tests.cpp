@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "jf_harness.h"
+#include "jf_test_steps.h"
 
 namespace jf {
 
@@ -17,49 +18,10 @@ namespace jf {
 
 static uint32_t queues_in_build() { return uint32_t(build_sizes().queues); }
 
-static void expect(Harness &h, bool condition, const char *what) {
-  if (!condition) h.fail("%s", what);
-}
-
-static int64_t credit_balance(Harness &h) {
-  uint32_t raw = h.read(REG_CREDIT_BAL) & 0xFFFFF;
-  return int64_t(int32_t(raw << 12) >> 12);
-}
-
-// Spends the balance on large packets of one queue and tops it up to exactly
-// zero, so that a return of one credit later releases exactly one pop
-static void exhaust_credits(Harness &h, uint32_t queue) {
-  h.knobs.mac_mode = MAC_NONE;
-  int64_t balance  = credit_balance(h);
-  while (balance > 0) {
-    h.send(queue, 16383, 0);
-    balance -= 256;
-  }
-  h.settle(20000);
-  h.run(8);
-  balance = credit_balance(h);
-  if (balance < 0) h.mac_return(uint32_t(-balance));
-  h.run(8);
-}
-
 // Lets every queued beat commit before the test changes a register
 static void flush_sends(Harness &h) {
   h.run_until([&] { return h.enq_waiting() == 0; }, 2000, "queued beats");
   h.run(COMMIT_DELAY + 2);
-}
-
-static void restore_credits(Harness &h) {
-  h.mac_return(4096);
-  h.knobs.mac_mode = MAC_DELAY;
-}
-
-static void enable_queue(Harness &h, uint32_t queue, uint32_t cls = 0) {
-  h.qwrite(queue, REG_QCTRL, 1 | (cls << 8));
-  h.run_until([&] { return h.model().queue(queue).enabled; }, 20000, "queue enable");
-}
-
-static void disable_queue(Harness &h, uint32_t queue, uint32_t cls = 0) {
-  h.qwrite(queue, REG_QCTRL, cls << 8);
 }
 
 static uint32_t handle_mask(uint32_t handle) { return handle & 0xFFFF; }

@@ -12,6 +12,7 @@
 
 #include "Vjf_pifo_top.h"
 #include "jf_harness.h"
+#include "jf_test_steps.h"
 
 namespace jf {
 
@@ -19,43 +20,8 @@ namespace jf {
 // Helpers
 // ============================================================================
 
-static void expect(Harness &h, bool condition, const char *what) {
-  if (!condition) h.fail("%s", what);
-}
-
 // Queue numbers spread over the tree at full size
 static uint32_t queue_id(uint32_t slot) { return SMALL_BUILD ? slot : (slot * 4099 + 17) & 0x3FFF; }
-
-static int64_t credit_balance(Harness &h) {
-  uint32_t raw = h.read(REG_CREDIT_BAL) & 0xFFFFF;
-  return int64_t(int32_t(raw << 12) >> 12);
-}
-
-// Spends the balance on large packets of the filler queue and tops it up to
-// exactly zero, so that nothing pops until the test returns credits
-static void exhaust_credits(Harness &h, uint32_t filler) {
-  h.knobs.mac_mode = MAC_NONE;
-  int64_t balance  = credit_balance(h);
-  while (balance > 0) {
-    h.send(filler, 16383, 0);
-    balance -= 256;
-  }
-  h.settle(20000);
-  h.run(8);
-  balance = credit_balance(h);
-  if (balance < 0) h.mac_return(uint32_t(-balance));
-  h.run(8);
-}
-
-static void restore_credits(Harness &h) {
-  h.mac_return(4096);
-  h.knobs.mac_mode = MAC_DELAY;
-}
-
-static void enable_queue(Harness &h, uint32_t queue, uint32_t cls = 0) {
-  h.qwrite(queue, REG_QCTRL, 1 | (cls << 8));
-  h.run_until([&] { return h.model().queue(queue).enabled; }, 20000, "queue enable");
-}
 
 static std::string histogram_text(const std::map<int, int> &histogram) {
   std::string text;

@@ -4,7 +4,7 @@
 
 TOP_CPP     := dv/model/jf_model.cpp dv/model/jf_checker.cpp dv/top/jf_harness.cpp \
                dv/top/jf_tests.cpp dv/top/jf_figures.cpp dv/top/jf_tests_pop_path.cpp
-TOP_HEADERS := dv/model/jf_model.h dv/model/jf_checker.h dv/top/jf_harness.h
+TOP_HEADERS := dv/model/jf_model.h dv/model/jf_checker.h dv/top/jf_harness.h dv/top/jf_test_steps.h
 TOP_SVA     := $(wildcard dv/sva/*.sv)
 TOP_DEPS    := $(TOP_CPP) $(TOP_HEADERS) $(TOP_SVA) $(RTL_SOURCES) $(wildcard rtl/lib/*.v)
 
