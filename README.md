@@ -88,19 +88,19 @@ with the make target that measured it and the commit of the run.
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window | `make test` | d413f51 |
-| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000, no two pops more than 1 cycle apart | `make test` | d413f51 |
-| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 and 1.000 (the tests of that commit failed below 0.995, the current ones on any cycle of the window without a pop) | `make test` | faf123b |
-| share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600) | `make test` | faf123b |
+| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window (2,000, 2,000 and 16,000 cycles) | `make test` | 67c3739 |
+| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000 (9,800 pops in 9,800 cycles), no two pops more than 1 cycle apart | `make test` | 67c3739 |
+| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 (150 of 150 cycles, and 18 of 18 in the small build) and 1.000 (600 of 600) | `make test` | 67c3739 |
+| share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600), full build | `make test` | 67c3739 |
 | tree head-forwarding chains of depth 1, 2, 3 and 4 in the tree testbench | each reached | 46,040, 34,751, 70,985 and 83,136 | `make test` | 01e24f3 |
-| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles, never more than 2 apart | `make test` | d413f51 |
-| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` | d413f51 |
-| enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` | d413f51 |
-| largest enqueue-to-dequeue latency over all top-level tests | printed | 34,374 cycles (held dequeue stream) | `make test` | 10e45e2 |
-| every pop takes the minimum visible key | every pop | every pop checked, no error | `make test` | d413f51 |
-| SP priority inversions, 10 queues and 1,000 packets | 0 | 0 | `make test` | 10e45e2 |
-| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | 73503fb |
-| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | 73503fb |
+| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles (750 pops in 1,500 cycles), never more than 2 apart | `make test` | 67c3739 |
+| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` | 67c3739 |
+| enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` | 67c3739 |
+| largest enqueue-to-dequeue latency over all top-level tests | printed | 40,523 cycles (large packets held back by SRPT in `pp3_srpt_same_queue_pops`) | `make test` | 67c3739 |
+| every pop takes the minimum visible key | every pop | every pop checked, no error (103 tests passed) | `make test` | 67c3739 |
+| SP priority inversions, 10 queues and 1,000 packets | 0 | 0 (883 of the 1,000 pops had another class visible) | `make test` | 67c3739 |
+| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | 67c3739 |
+| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | 67c3739 |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (91.9 % and 94.2 % with only the macro models left out) | `make coverage`, `COV_EXCLUSIONS=files` | 16aef3d |
 | one-line mutants killed | 30, at most 2 waived | 30 killed and 1 waived (M05) of the 31 rows run, 4 more rows lost their line | `make mutants` | f945f03 (RTL of 16aef3d) |
 | bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run, 39 min 17 s with `JOBS=4` beside place-and-route runs, longest job 143 s | `make formal JOBS=4` | 16aef3d |
@@ -188,11 +188,11 @@ section 13) gives the details and the earlier runs.
 - The EDF deadline-miss rate on the fidelity workload is 9.8 % against 7.5 %
   for the ideal-EDF model, which replays the same arrivals through the same
   MAC model and credit rule, 2.3 points apart against a target of 0.5
-  (`fidelity_edf` in `make test` at commit 73503fb, run as a known failure).
+  (`fidelity_edf` in `make test` at commit 67c3739, run as a known failure).
   By model variants the gap comes from the 64 ns tick keys (0.7 points), the 9
   cycles from acceptance to visibility (0.9) and the order among equal keys
   (0.9), less 0.2 from the other rules, and the clamp is not reached. Over 20
-  generated workloads (`make fidelity-sweep` on the same RTL) the gap moves
+  generated workloads (`make fidelity-sweep` at commit 73503fb, not run on the current RTL) the gap moves
   between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads 1.43 and 1.6,
   and the fidelity workload gives the largest. One packet is 0.1 point.
 - The clock is met before placement in both mappings, with +99.6 ps
