@@ -405,6 +405,9 @@ of ahead of the clamp. The window limits that replace a clamped key
 (high - span and base + span) are also formed from both registers and picked
 last. The class bits of the clamped rank reach the SP live counts
 (``n[k]``) in the same cycle, so no carry chain may follow the pick compare.
+Under SP the class of a refill arrives with the next-word read, so every class
+tests the round against its own register pairs and forms its own limits, and
+the class then selects one outcome bit of each test and one pair of limits.
 The tracker reads only the registers and picks of each pair, and the picked
 values ``rank_base_w`` to ``rank_sp_rh`` serve the rank engine alone.
 
