@@ -432,6 +432,7 @@ public:
 
   // Introspection for tests and figures
   const Sizes &sizes() const { return sizes_; }
+  const Window &window() const { return window_; }
   uint64_t cycle() const { return cycle_; }
   uint32_t policy() const { return policy_; }
   bool drain() const { return drain_; }
