@@ -118,6 +118,7 @@ File                                      Content
 ``dv/top/jf_figures.cpp``                 decision rate, latency and fidelity
                                           tests
 ``dv/top/jf_tests_pop_path.cpp``          pop path and SRPT refill key tests
+``dv/top/jf_tests_clamp.cpp``             key window clamp on the refill path
 ``dv/top/gen_fidelity.py``                generator of the fidelity workload
 ``dv/sva/jf_tree_mon.sv``                 tree operation and refill-path
                                           monitor, bound to jf_tree
@@ -906,6 +907,72 @@ pp6_srpt_policy_change      small  56 changes through the drain handshake
                                    beat is not taken at once, and when
                                    CNT_CLAMPS moves during an SRPT burst.
 =========================== ====== =============================================
+
+4.10 Clamp on the refill path
+-----------------------------
+
+The next descriptor of a popped queue enters the tree with the REPLACE of the
+pop and is clamped against the window of its own SP class or against the
+global window (interface specification, section 7). The tests below build
+each window position from known rounds and ranks, hold the credits so that
+the pop falls in a planned cycle, and fail when a case misses its plan. A
+case plans the round or rank of the refill and its clamp outcome, and where
+it names one, the PUSH or REPLACE that moves the window exactly one cycle
+before the refill, or the commit of the next descriptor exactly 1, 2 or 3
+cycles before the pop. Every case reads CNT_CLAMPS with the block idle and
+compares it with the model's count.
+
+Under SP a runner queue first takes class 1 about 4,400 rounds ahead of the
+other classes, so a queue whose head commits in class 1 carries a far round
+into the class it moves to. A round below a class window needs the window to
+move up after the descriptor commits, which the refill of another queue with
+a far round into the empty class does. Because class 0 is served first, its
+window holds an entry at a refill of another class only when that entry is
+young, so the class 0 cases move the window in the cycle before the refill.
+
+The tests are listed below.
+
+=================== ====== ====================================================
+Test                Build  Point
+=================== ====== ====================================================
+cl1_sp_class_refill both   29 cases. The target's head is in class 1 or 2 and
+                           its next descriptor in class 0, 3 or 7 (4 and 6
+                           for an empty class), committed long before the
+                           pop, with a third descriptor of class 5 behind it.
+                           Rounds below, inside and above the class window,
+                           on each edge and one round past it, and into an
+                           empty class. The window is set long before, by a
+                           PUSH in the cycle before the refill, or by another
+                           queue's REPLACE in the cycle before.
+cl2_sp_late_link    both   45 cases. The target holds one descriptor, and the
+                           next one commits 1, 2 or 3 cycles before the pop,
+                           with rounds below, inside, above, on and past the
+                           edges of classes 0, 3 and 7.
+cl3_refill_key_wrap both   80 EDF refills at most 2 ranks from the high edge
+                           (base + 32,767) and the low edge (high - 32,767)
+                           where the edge lies at the 2^16 wrap of the key
+                           (low bits 0xFFFE to 0x0001, also across 2^32), and
+                           ranks 2^16 past the high edge and 30,000 below the
+                           low edge. 24 WFQ refills 32,765 to 32,769 and
+                           65,540 above a head placed at the window base with
+                           base + 32,767 at the wrap. At full size, SRPT
+                           queues with 32,766 to 40,000 units behind the head,
+                           every refill keyed by the units behind it
+                           saturated at 32,767, and none clamped.
+cl4_clamp_counter   both   1,500 random beats under EDF (budget changes and
+                           ``time_ns`` jumps), WFQ (costs up to 65,535), SP
+                           (class moves after a runner) and SRPT, with
+                           CNT_CLAMPS read every 40 beats under traffic and
+                           exactly after each policy. Fails when EDF clamps
+                           fewer than 3 refills at either edge, WFQ or SP
+                           fewer than 3, or the counter moves under SRPT.
+=================== ====== ====================================================
+
+The SRPT cases run at full size only, because the 32 descriptors of the
+small build hold at most 8,192 units. At commit 7d116ba, which carries the
+clamp logic of commit 790e11f, every case of the four tests reached its plan
+in both builds (``make build/results/top_<test>_<build>_s1.result``), with 7
+cycles from acceptance to PUSH and 1 cycle from a credit return to its pop.
 
 5 Cover points
 ==============
