@@ -763,13 +763,14 @@ ClampCount count_clamps(Harness &h, size_t from) {
   return count;
 }
 
-// Random beats to six queues with dequeue backpressure, so queues stay
-// backlogged and most inserts are refills. CNT_CLAMPS is read every 40
-// beats under traffic.
-void clamp_traffic(Harness &h, int beats, const std::function<void(uint32_t)> &before) {
-  h.knobs.deq_ready = 0.5;
+// Random beats to the queues of slots first to 6 with dequeue backpressure,
+// so queues stay backlogged and most inserts are refills. CNT_CLAMPS is read
+// every 40 beats under traffic.
+void clamp_traffic(Harness &h, int beats, double deq_ready, uint32_t first,
+                   const std::function<void(uint32_t)> &before) {
+  h.knobs.deq_ready = deq_ready;
   for (int i = 0; i < beats; i++) {
-    uint32_t queue = queue_at(1 + uint32_t(h.pick(0, 5)));
+    uint32_t queue = queue_at(uint32_t(h.pick(first, 6)));
     before(queue);
     h.send(queue, uint32_t(h.pick(0, 4000)));
     while (h.enq_waiting() > 2) h.tick();
@@ -805,7 +806,7 @@ JF_TEST(cl4_clamp_counter) {
   // EDF: budgets change under backlog and time_ns jumps past the window
   h.set_policy(POL_EDF);
   size_t from      = h.model().insert_log.size();
-  clamp_traffic(h, beats, [&](uint32_t queue) {
+  clamp_traffic(h, beats, 0.5, 1, [&](uint32_t queue) {
     if (h.chance(0.15)) h.qwrite(queue, REG_QBUDGET, uint32_t(h.pick(0, 65535)));
     if (h.chance(0.04)) h.time_base += h.pick(30000, 70000) << 6;
   });
@@ -817,39 +818,45 @@ JF_TEST(cl4_clamp_counter) {
   h.set_policy(POL_WFQ);
   from = h.model().insert_log.size();
   const uint32_t costs[] = {1, 100, 5000, 65535};
-  clamp_traffic(h, beats, [&](uint32_t queue) {
+  clamp_traffic(h, beats, 0.5, 1, [&](uint32_t queue) {
     if (h.chance(0.15)) h.qwrite(queue, REG_QCOST, costs[h.pick(0, 3)]);
   });
   ClampCount wfq = report("wfq", from);
   expect(h, wfq.refill[CLAMP_HIGH] >= 3, "WFQ traffic clamped fewer than 3 refills");
 
-  // SP: three queues move between the runner's class and classes 3 to 5,
-  // where the other three queues stay. A class window catches up with the
-  // runner after one such move, so the runner is run again before each third
-  // of the beats.
+  // SP: the queues of slots 4 to 6 stay in classes 3 to 5 under random
+  // traffic. Every 25 beats a queue of slots 1 to 3 commits three
+  // descriptors in the runner's class, then two in one of classes 3 to 5. A
+  // class window catches up with the runner after one or two such moves, so
+  // the runner is run again before each third of the beats.
   h.set_policy(POL_SP);
   from = h.model().insert_log.size();
   for (int third = 0; third < 3; third++) {
     set_class(h, runner_queue(), HIGH_CLASS);
-    for (uint32_t i = 0; i < RUNNER_ROUNDS; i++) {
+    for (uint32_t i = 0; i < 2 * RUNNER_ROUNDS; i++) {
       h.send(runner_queue(), 64);
       while (h.enq_waiting() > 0 || h.model().queue(runner_queue()).fifo.size() > 6) h.tick();
     }
     h.settle();
     for (uint32_t slot = 4; slot <= 6; slot++) set_class(h, queue_at(slot), slot - 1);
-    clamp_traffic(h, beats / 3, [&](uint32_t queue) {
-      if (queue != queue_at(1) && queue != queue_at(2) && queue != queue_at(3)) return;
-      if (h.chance(0.1)) set_class(h, queue, h.chance(0.5) ? HIGH_CLASS : uint32_t(h.pick(3, 5)));
+    int count = 0;
+    clamp_traffic(h, beats / 3, 0.15, 4, [&](uint32_t) {
+      if (count++ % 25 != 0) return;
+      uint32_t mover = queue_at(uint32_t(h.pick(1, 3)));
+      set_class(h, mover, HIGH_CLASS);
+      for (int i = 0; i < 3; i++) h.send(mover, 64);
+      set_class(h, mover, uint32_t(h.pick(3, 5)));
+      for (int i = 0; i < 2; i++) h.send(mover, 64);
     });
   }
   ClampCount sp = report("sp", from);
-  expect(h, sp.refill[CLAMP_HIGH] >= 3, "SP traffic clamped fewer than 3 refills");
+  expect(h, sp.refill[CLAMP_HIGH] >= 10, "SP traffic clamped fewer than 10 refills");
 
   // SRPT keys never leave the window, so the counter must hold
   uint32_t before = h.read(REG_CNT_CLAMPS);
   h.set_policy(POL_SRPT);
   from = h.model().insert_log.size();
-  clamp_traffic(h, beats, [](uint32_t) {});
+  clamp_traffic(h, beats, 0.5, 1, [](uint32_t) {});
   report("srpt", from);
   expect(h, h.read(REG_CNT_CLAMPS) == before, "CNT_CLAMPS moved under SRPT");
 }
