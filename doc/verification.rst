@@ -961,15 +961,18 @@ cl3_refill_key_wrap both   80 EDF refills at most 2 ranks from the high edge
                            saturated at 32,767, and none clamped.
 cl4_clamp_counter   both   1,500 random beats under EDF (budget changes and
                            ``time_ns`` jumps), WFQ (costs up to 65,535), SP
-                           (class moves after a runner) and SRPT, with
-                           CNT_CLAMPS read every 40 beats under traffic and
-                           exactly after each policy. Fails when EDF clamps
-                           fewer than 3 refills at either edge, WFQ or SP
-                           fewer than 3, or the counter moves under SRPT.
+                           and SRPT, with CNT_CLAMPS read every 40 beats under
+                           traffic and exactly after each policy. Under SP
+                           three queues stay in classes 3 to 5, and every 25
+                           beats another queue commits three descriptors in
+                           the runner's class and two in one of classes 3 to
+                           5. Fails when EDF clamps fewer than 3 refills at
+                           either edge, WFQ fewer than 3, SP fewer than 10,
+                           or the counter moves under SRPT.
 =================== ====== ====================================================
 
 The SRPT cases run at full size only, because the 32 descriptors of the
-small build hold at most 8,192 units. At commit 7d116ba, which carries the
+small build hold at most 8,192 units. At commit a0e1969, which carries the
 clamp logic of commit 790e11f, every case of the four tests reached its plan
 in both builds (``make build/results/top_<test>_<build>_s1.result``), with 7
 cycles from acceptance to PUSH and 1 cycle from a credit return to its pop.
