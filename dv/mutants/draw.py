@@ -17,7 +17,7 @@ COLUMNS = ["id", "file", "line", "unit", "class", "operator", "test", "state", "
            "note"]
 
 # Units and the test each unit's mutants run against
-UNIT_OF = re.compile(r"^rtl/jf_(qm|rank|aft|tree|deq|reclaim|regs)(_\w+)?\.v$")
+UNIT_OF = re.compile(r"^rtl/(?:jf_(qm|rank|aft|tree|deq|reclaim|regs)(?:_\w+)?|lib/jf_(ram)_\w+)\.v$")
 UNIT_TEST = {
     "qm":      "qm_small",
     "rank":    "rank_small",
@@ -26,7 +26,12 @@ UNIT_TEST = {
     "tree":    "tree_small",
     "aft":     "top_rand_mix_small_s1",
     "deq":     "top_rand_mix_small_s1",
+    "ram":     "ram_array",
 }
+
+# Lines under `ifdef JF_ASAP7_MACROS build only with the macros
+MACRO_DEFINE = "JF_ASAP7_MACROS"
+MACRO_TEST = {"ram": "ram_macro"}
 
 SKIP_START = re.compile(
     r"^(input|output|inout|localparam|parameter|genvar|integer|module|endmodule|generate|"
@@ -337,25 +342,72 @@ def shuf(items, count, seed, label):
     return result.stdout.split("\n")[:-1]
 
 
+def macro_lines(raw):
+    """Indices of the lines that build only when MACRO_DEFINE is set."""
+    stack, inside = [], set()
+    for number, text in enumerate(raw):
+        directive = re.match(r"\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", text)
+        if directive:
+            word, name = directive.groups()
+            if word in ("ifdef", "ifndef"):
+                stack.append(name == MACRO_DEFINE and word == "ifdef")
+            elif word in ("elsif", "else") and stack:
+                stack[-1] = False
+            elif word == "endif" and stack:
+                stack.pop()
+        elif any(stack):
+            inside.add(number)
+    return inside
+
+
 def candidate_lines(revision):
     files = subprocess.run(["git", "ls-tree", "-r", "--name-only", revision, "rtl/"],
                            capture_output=True, text=True, check=True).stdout.split()
     pool = {}
     for path in sorted(files):
-        unit = UNIT_OF.match(path)
-        if not unit:
+        match = UNIT_OF.match(path)
+        if not match:
             continue
+        unit = match.group(1) or match.group(2)
         raw = subprocess.run(["git", "show", "%s:%s" % (revision, path)],
                              capture_output=True, text=True, check=True).stdout.split("\n")
         code = strip_comments("\n".join(raw))
+        macro = macro_lines(raw)
         for first, last, kind, col, condition in statements(code):
             for number in range(first, last + 1):
                 start = col if number == first else 0
                 sites = operator_sites(code[number], start, condition and first == last)
                 above = text_key(raw, number)
+                test = MACRO_TEST.get(unit, UNIT_TEST[unit]) if number in macro else UNIT_TEST[unit]
                 if sites and above is not None:
-                    pool[(path, number + 1)] = (unit.group(1), kind, raw[number], code[number], sites, above)
+                    pool[(path, number + 1)] = (unit, kind, raw[number], code[number], sites, above, test)
     return pool
+
+
+def chosen_lines(revision, sources, excluded):
+    """(path, line) of the revision that the --from sources give, less the excluded files."""
+    files = set(subprocess.run(["git", "ls-tree", "-r", "--name-only", revision, "rtl/"],
+                               capture_output=True, text=True, check=True).stdout.split())
+    lines = set()
+    for source in sources:
+        if source in files:
+            count = subprocess.run(["git", "show", "%s:%s" % (revision, source)],
+                                   capture_output=True, text=True, check=True).stdout.count("\n")
+            lines.update((source, number) for number in range(1, count + 2))
+            continue
+
+        # Lines added or changed since the commit, from the new side of the hunks
+        diff = subprocess.run(["git", "diff", "-U0", "--no-renames", source, revision, "--", "rtl/"],
+                              capture_output=True, text=True, check=True).stdout
+        path = None
+        for text in diff.split("\n"):
+            if text.startswith("+++ "):
+                path = text[6:] if text.startswith("+++ b/") else None
+            hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            if hunk and path:
+                first, count = int(hunk.group(1)), int(hunk.group(2) or "1")
+                lines.update((path, number) for number in range(first, first + count))
+    return {site for site in lines if site[0] not in excluded}
 
 
 def text_key(raw, number, most=4):
@@ -404,14 +456,22 @@ def main():
     parser.add_argument("--unit", help="draw from this unit only")
     parser.add_argument("--class", dest="kind", choices=["control", "datapath"], help="draw this class only")
     parser.add_argument("--table", default=TABLE)
+    parser.add_argument("--from", dest="sources", action="append", default=[],
+                        help="draw only from the lines changed since this commit, or from every line of this "
+                             "file (repeatable)")
+    parser.add_argument("--exclude", action="append", default=[], help="never draw from this file (repeatable)")
     parser.add_argument("--list", action="store_true", help="print the pool sizes and draw nothing")
     args = parser.parse_args()
 
     pool = candidate_lines(args.revision)
+    if args.sources or args.exclude:
+        allowed = chosen_lines(args.revision, args.sources, set(args.exclude)) if args.sources else None
+        pool = {site: entry for site, entry in pool.items()
+                if site[0] not in args.exclude and (allowed is None or site in allowed)}
     rows = read_table(args.table)
     taken = {(row["file"], row["old"]) for row in rows}
     groups = {}
-    for site, (unit, kind, raw, _, _, _) in pool.items():
+    for site, (unit, kind, raw, _, _, _, _) in pool.items():
         if (site[0], raw.strip()) not in taken and args.unit in (None, unit) and args.kind in (None, kind):
             groups.setdefault(unit, {}).setdefault(kind, []).append("%s:%d" % site)
 
@@ -445,18 +505,22 @@ def main():
     commit = subprocess.run(["git", "rev-parse", "--short", args.revision],
                             capture_output=True, text=True, check=True).stdout.strip()
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    note = ""
+    if args.sources or args.exclude:
+        note = "Drawn with --count %d%s." % (args.count, "".join(" --from " + source for source in args.sources) +
+                                            "".join(" --exclude " + path for path in args.exclude))
     new_rows = []
     for path, number in sorted(drawn):
-        unit, kind, raw, code, sites, above = pool[(path, number)]
+        unit, kind, raw, code, sites, above, test = pool[(path, number)]
         names = ["%s@%d" % (site[0], site[1]) for site in sites]
         site = sites[names.index(shuf(names, 1, args.seed, "%s:%d" % (path, number))[0])]
         new = mutate(raw, site).strip()
         if not raw.startswith(code) or new == raw.strip():
             sys.exit("draw.py: cannot apply %s on %s:%d" % (site[0], path, number))
         new_rows.append({"id": "M%02d" % next_id, "file": path, "line": str(number), "unit": unit,
-                         "class": kind, "operator": site[0], "test": UNIT_TEST[unit], "state": "live",
+                         "class": kind, "operator": site[0], "test": test, "state": "live",
                          "draw": "seed %s on %s" % (args.seed, commit), "above": above, "old": raw.strip(), "new": new,
-                         "note": ""})
+                         "note": note})
         next_id += 1
 
     fresh = not os.path.exists(args.table) or os.path.getsize(args.table) == 0
