@@ -1384,27 +1384,32 @@ the number of rows replaced, and a seed not used before. The script picks
 the line and the operator, and the row's note names the row that it
 replaces.
 
-Lines are drawn only from the files of the seven units in ``rtl/``. The
-shared wrappers of ``rtl/lib`` belong to no unit and carry no rows, so the
-lane packing of ``jf_ram_1r1w`` is checked by ``ram_array`` and ``ram_macro``
-and not by a mutant.
+Lines are drawn from the files of the seven units in ``rtl/`` and from the
+two RAM wrappers of ``rtl/lib`` (``jf_ram_1r1w`` and ``jf_ram_1rw``), which
+the script counts as one more unit. A wrapper row runs against
+``ram_macro`` when its line lies under ``ifdef JF_ASAP7_MACROS``, because
+only that build compiles the macro tiling and the lane packing, and against
+``ram_array`` otherwise. The flip-flop FIFO ``jf_fifo`` carries no rows,
+because neither RAM test builds it.
 
-The table holds the rows counted below at commit f945f03. After the merge of
-the head mark and the moved enqueue replica (16aef3d), every run row still
-found its text, and 15 of them stood on other lines. Only their line column
-was changed, so no row's text or fault differs from its draw.
+After the merge of the head mark and the moved enqueue replica (16aef3d),
+every run row still found its text, and 15 of them stood on other lines. Only
+their line column was changed (f945f03), so no row's text or fault differs
+from its draw. The table now holds the rows counted below.
 
 =========== ==== ==================================================
 State       Rows Ids
 =========== ==== ==================================================
-live        30   M01 to M04, M06 to M14, M16 to M24, M28 to M35
-waived      1    M05
+live        37   M01 to M04, M06 to M14, M16 to M24, M28 to M36,
+                 M38 to M43
+waived      2    M05, M37
 line-gone   4    M15, M25, M26, M27 (not run)
 no-build    0
-total       35
+total       43
 =========== ==== ==================================================
 
-``make mutants MUTANT_JOBS=3`` at commit f945f03 gave the outcomes below.
+``make mutants MUTANT_JOBS=3`` at commit f945f03, before rows M36 to M43 were
+drawn, gave the outcomes below for the 31 rows run then.
 
 =========== ==== ==================================================
 Outcome     Rows Ids
@@ -1433,8 +1438,70 @@ differs from the reference model.
 
 Row M34 was drawn in place of M33 while the line of M33 could not be found.
 The line was later found again under its new text, so both rows stay in the
-run. The table holds 31 rows that are run (30 in state live and M05
-waived), 15 in control and 16 in datapath logic.
+run.
+
+A later draw adds rows for lines written after the previous one. The script
+option ``--from`` limits the pool to the lines that ``git diff`` shows as
+added or changed since a commit, or to every line of a named file, and can be
+given several times. ``--exclude`` leaves a file out. Rows M36 to M43 were
+drawn on commit f961464 (the RTL of 16aef3d). The pool held the lines changed
+since c78aa9b, the commit of the previous draw, and every line of both RAM
+wrappers. ``jf_rank_clamp`` was left out, because its lines were being
+changed when the draw was made. The command was::
+
+   python3 dv/mutants/draw.py --seed 5 --count 8 --from c78aa9b \
+       --from rtl/lib/jf_ram_1r1w.v --from rtl/lib/jf_ram_1rw.v \
+       --exclude rtl/jf_rank_clamp.v
+
+The changed lines lie in the tracker (the head mark and the two-cycle
+forwarding of the enqueue replica), the queue manager, the reclaim FIFO's
+read-ahead buffer and the walker's registered flags, and the flip-flop levels
+of the tree. The script split the eight rows by the unit shares of the pool
+and then half control, half datapath, as for the first draw. The rows are
+listed below.
+
+=== ========================= ======== ========== ===================== =======
+Id  Line                      Class    Operator   Test                  Outcome
+=== ========================= ======== ========== ===================== =======
+M36 ``jf_aft.v`` 622          datapath mux_swap   top_rand_mix_small_s1 killed
+M37 ``jf_qm_free.v`` 154      control  add_sub    qm_small              waived
+M38 ``jf_reclaim.v`` 160      control  eq_ne      reclaim_small         killed
+M39 ``jf_reclaim_fifo.v`` 137 datapath mux_swap   reclaim_small         killed
+M40 ``jf_tree_ff.v`` 549      datapath mux_swap   tree_small            killed
+M41 ``lib/jf_ram_1r1w.v`` 134 control  invert     ram_array             killed
+M42 ``lib/jf_ram_1r1w.v`` 196 control  invert     ram_macro             killed
+M43 ``lib/jf_ram_1r1w.v`` 238 datapath const_flip ram_macro             killed
+=== ========================= ======== ========== ===================== =======
+
+The table was committed at eb72b05 before any of these rows ran, and ``run.py
+--only M36 M37 M38 M39 M40 M41 M42 M43 --jobs 2`` then ran them on that
+commit. M36 fails the look-ahead assertion of ``jf_aft_chk``
+(``a_enq_lookahead_current``), because the replica write goes to the last
+swept queue. M38 fails the passed-record flag assertion of ``jf_reclaim_chk``
+and M39 the output-valid assertion of the reclaim FIFO checker. M40 fails the
+tree testbench at cycle 6 of its first random stream, where the first push
+into the empty tree leaves no valid entry, and the node occupancy assertion
+of ``jf_tree_chk`` fires in the same cycle. M41 to M43 fail the compares of
+``jf_ram_check`` against its reference arrays (M43 on shape 5 alone, the only
+1R1W shape whose address is narrower than its macro's). None was stopped by
+the watchdog or by a time limit.
+
+M37 survives ``qm_small`` and is waived. In a cycle that takes the prefetch
+head it loads slot 3 of the prefetch from beyond the array, where the design
+keeps the old value. Slot 3 is counted after such a cycle only when the list
+read or the bypass writes it in the same cycle, and these later assignments
+win. A slot that is not counted is always written before it is counted again,
+and only slot 0 is ever read, so the allocated indices are unchanged. The
+count never exceeds 4, which ``jf_qm_chk`` asserts.
+
+The table holds 39 rows that are run (37 in state live, M05 and M37 waived),
+19 in control and 20 in datapath logic. Both waivers that the table allows
+are taken, so a later survivor must get a new test or a stronger check. The
+whole target has not been run on the 43 rows. The run of the eight new rows
+took 7 minutes 17 seconds with two jobs on a loaded machine, including the
+six clean runs, at about one minute per row. The new rows and the two RAM
+test baselines therefore add about 3 minutes to ``make mutants`` at the
+default of four jobs.
 
 11 Formal proofs
 ================

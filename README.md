@@ -102,7 +102,7 @@ with the make target that measured it and the commit of the run.
 | EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | 67c3739 |
 | EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | 67c3739 |
 | RTL line and branch coverage | 90 % | 100 % after listed exclusions (91.9 % and 94.2 % with only the macro models left out) | `make coverage`, `COV_EXCLUSIONS=files` | 16aef3d |
-| one-line mutants killed | 30, at most 2 waived | 30 killed and 1 waived (M05) of the 31 rows run, 4 more rows lost their line | `make mutants` | f945f03 (RTL of 16aef3d) |
+| one-line mutants killed | 30, at most 2 waived | 30 killed and 1 waived (M05) of the 31 rows run at f945f03, and 7 killed and 1 waived (M37) of the 8 rows drawn later, run alone at eb72b05. 4 more rows lost their line | `make mutants`, `dv/mutants/run.py --only` | f945f03, eb72b05 (RTL of 16aef3d) |
 | bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run, 39 min 17 s with `JOBS=4` beside place-and-route runs, longest job 143 s | `make formal JOBS=4` | 16aef3d |
 | worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +99.6 ps, and +105.7 ps with every unit mapped as one module (aim of about +280 ps missed) | `make synth`, `make synth SYNTH_FLATTEN=units` | 16aef3d |
 | cells and area, full size with ASAP7 macros | none | 455,488 cells, 603,866 um2, 1,946 macros | `make synth`, `make elab` | 16aef3d |
@@ -262,10 +262,10 @@ section 13) gives the details and the earlier runs.
   18-cycle window but does not require the same-path share, because the
   small tree's flip-flop levels hold 6 entries and the pattern was not
   reached in 25 configurations. The full build requires both.
-- No mutant row lies on the head mark, the two-cycle replica forwarding or
-  the read-ahead FIFO, whose lines came after the last draw, and the RAM
-  wrappers under `rtl/lib` are not drawn from. Their faults are caught by
-  bound checkers in runs shown by hand and by the RAM unit tests.
-- Mutant M05 (the turn bit between register operations and rechecks) is
-  waived: the two sources alternate without it, and their order is free at
-  the ports.
+- The flip-flop FIFO `jf_fifo` under `rtl/lib` carries no mutant row,
+  because neither RAM test builds it. `make mutants` has not been run on the
+  whole table of 43 rows since rows M36 to M43 were drawn.
+- Mutants M05 (the turn bit between register operations and rechecks) and
+  M37 (the last prefetch slot of the free list, loaded from beyond the array
+  only while it is not counted) are waived as equivalent, which uses both
+  waivers that the table allows.
