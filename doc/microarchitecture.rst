@@ -37,10 +37,10 @@ and the per-queue operation port sit in ``jf_regs_axil``, and each per-queue
 counter table in ``jf_regs_count_table``.
 
 Every module that uses the block sizes includes ``jf_params.vh`` and
-``jf_defs.vh`` inside the module body. The library wrappers, ``jf_fifo``,
-``jf_reclaim_fifo``, ``jf_tree_node`` and ``jf_tree_argmin`` take parameters
-instead. The small build defines ``JF_CFG_SMALL`` and changes only those
-values.
+``jf_defs.vh`` inside the module body. The library wrappers, ``jf_or_mux``,
+``jf_fifo``, ``jf_reclaim_fifo``, ``jf_tree_node`` and ``jf_tree_argmin`` take
+parameters instead. The small build defines ``JF_CFG_SMALL`` and changes only
+those values.
 
 2 Per-queue tables
 ==================
@@ -464,6 +464,8 @@ over its own lane only, so the other entries of the row keep their contents.
 A read fetches the whole row. The bank and the lane of the read are
 registered while ``rd_en`` is asserted and select the entry from the row in
 the next cycle, so the read latency is one cycle, as for a flip-flop array.
+Each registered select gates the word of its bank or lane, and ``jf_or_mux``
+ORs the gated words.
 On a cycle without ``rd_en`` the macros and both selects hold, so ``rd_data``
 keeps the entry last read, even when that entry is written meanwhile. A read
 and a write of the same row in one cycle return the row as it was before the

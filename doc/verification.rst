@@ -1385,7 +1385,7 @@ the line and the operator, and the row's note names the row that it
 replaces.
 
 Lines are drawn only from the files of the seven units in ``rtl/``. The
-shared wrappers of ``rtl/lib`` belong to no unit and carry no rows, so the
+shared modules of ``rtl/lib`` belong to no unit and carry no rows, so the
 lane packing of ``jf_ram_1r1w`` is checked by ``ram_array`` and ``ram_macro``
 and not by a mutant.
 

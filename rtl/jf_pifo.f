@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/lib/jf_or_mux.v
 rtl/lib/jf_ram_1r1w.v
 rtl/lib/jf_ram_1rw.v
 rtl/lib/jf_fifo.v

@@ -2,8 +2,8 @@
 # rules.mk : queue manager unit tests, shipped and small builds
 # ============================================================================
 
-QM_RTL     := rtl/lib/jf_ram_1r1w.v rtl/lib/jf_fifo.v rtl/jf_qm_store.v rtl/jf_qm_free.v \
-              rtl/jf_qm_pipe.v rtl/jf_qm_commit.v rtl/jf_qm.v
+QM_RTL     := rtl/lib/jf_or_mux.v rtl/lib/jf_ram_1r1w.v rtl/lib/jf_fifo.v rtl/jf_qm_store.v \
+              rtl/jf_qm_free.v rtl/jf_qm_pipe.v rtl/jf_qm_commit.v rtl/jf_qm.v
 QM_DV      := dv/sva/jf_qm_chk.sv dv/qm/jf_qm_tb.cpp
 QM_DEPS    := $(QM_RTL) $(QM_DV) dv/qm/jf_qm_model.h $(wildcard rtl/include/*.vh)
 QM_VFLAGS  := --cc --exe --build --assert -j $(VERILATOR_JOBS) --x-assign unique --x-initial unique \

@@ -2,7 +2,8 @@
 # rules.mk : RAM wrapper tests, behavioral and macro-tiled
 # ============================================================================
 
-RAM_SOURCES := dv/ram/jf_ram_tb.sv dv/ram/jf_ram_check.sv rtl/lib/jf_ram_1r1w.v rtl/lib/jf_ram_1rw.v
+RAM_SOURCES := dv/ram/jf_ram_tb.sv dv/ram/jf_ram_check.sv rtl/lib/jf_or_mux.v rtl/lib/jf_ram_1r1w.v \
+               rtl/lib/jf_ram_1rw.v
 
 TESTS += ram_array ram_macro
 

@@ -3,7 +3,7 @@
 # ============================================================================
 
 RANK_SOURCES := dv/rank/jf_rank_tb.sv dv/sva/jf_rank_chk.sv rtl/jf_rank.v rtl/jf_rank_window.v \
-                rtl/jf_rank_clamp.v rtl/lib/jf_ram_1r1w.v
+                rtl/jf_rank_clamp.v rtl/lib/jf_or_mux.v rtl/lib/jf_ram_1r1w.v
 RANK_DEPS    := $(RANK_SOURCES) dv/rank/jf_rank_tb.cpp $(wildcard rtl/include/*.vh)
 
 RANK_VFLAGS  := --cc --exe --build --assert -j $(VERILATOR_JOBS) --x-assign unique \
@@ -30,7 +30,8 @@ $(BUILD)/rank/small/Vjf_rank_tb: $(RANK_DEPS)
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 RECLAIM_SOURCES := dv/rank/jf_reclaim_tb.sv dv/sva/jf_reclaim_chk.sv dv/sva/jf_reclaim_fifo_chk.sv \
-                   rtl/jf_reclaim.v rtl/jf_reclaim_fifo.v rtl/lib/jf_fifo.v rtl/lib/jf_ram_1r1w.v
+                   rtl/jf_reclaim.v rtl/jf_reclaim_fifo.v rtl/lib/jf_fifo.v rtl/lib/jf_or_mux.v \
+                   rtl/lib/jf_ram_1r1w.v
 RECLAIM_DEPS    := $(RECLAIM_SOURCES) $(wildcard rtl/include/*.vh)
 
 TESTS += reclaim_full reclaim_small

@@ -2,7 +2,8 @@
 # rules.mk : register block unit tests, shipped and small builds
 # ============================================================================
 
-REGS_RTL     := rtl/jf_regs.v rtl/jf_regs_axil.v rtl/jf_regs_count_table.v rtl/lib/jf_ram_1r1w.v
+REGS_RTL     := rtl/jf_regs.v rtl/jf_regs_axil.v rtl/jf_regs_count_table.v rtl/lib/jf_or_mux.v \
+                rtl/lib/jf_ram_1r1w.v
 REGS_BENCH   := dv/sva/jf_regs_chk.sv dv/regs/jf_regs_tb.cpp
 REGS_SOURCES := $(REGS_RTL) $(REGS_BENCH) dv/regs/jf_regs_model.h sw/jf_pifo_regs.h \
                 rtl/include/jf_params.vh rtl/include/jf_defs.vh

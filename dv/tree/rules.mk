@@ -4,8 +4,8 @@
 
 TREE_SVA        := dv/sva/jf_tree_inv_chk.sv dv/sva/jf_tree_chk.sv
 TREE_TB_SOURCES := dv/tree/jf_tree_tb.cpp dv/tree/jf_tree_model.h $(TREE_SVA)
-TREE_RTL        := $(wildcard rtl/jf_tree*.v) rtl/lib/jf_ram_1r1w.v rtl/lib/jf_ram_1rw.v \
-                   rtl/include/jf_params.vh rtl/include/jf_defs.vh
+TREE_RTL        := $(wildcard rtl/jf_tree*.v) rtl/lib/jf_or_mux.v rtl/lib/jf_ram_1r1w.v \
+                   rtl/lib/jf_ram_1rw.v rtl/include/jf_params.vh rtl/include/jf_defs.vh
 
 # Stream seed, then the seed of the random initial state of every register
 # and memory.

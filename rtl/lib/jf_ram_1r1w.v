@@ -204,17 +204,13 @@ module jf_ram_1r1w #(
         end
 
         // Lane mux, an OR of the lanes gated by a one-hot select
-        genvar lane_bit;
-        for (lane_bit = 0; lane_bit < WIDTH; lane_bit = lane_bit + 1) begin : g_lane_column
-          wire [LANES-1:0] column;
-
-          genvar column_lane;
-          for (column_lane = 0; column_lane < LANES; column_lane = column_lane + 1) begin : g_gather
-            assign column[column_lane] = lane_rd_data[column_lane*WIDTH+lane_bit];
-          end
-
-          assign rd_data[lane_bit] = |column;
-        end
+        jf_or_mux #(
+            .WIDTH(WIDTH),
+            .WAYS (LANES)
+        ) u_lane_mux (
+            .in_data (lane_rd_data),
+            .out_data(rd_data)
+        );
       end else begin : g_one_lane
         assign wr_row      = wr_addr;
         assign rd_row      = rd_addr;
@@ -241,17 +237,13 @@ module jf_ram_1r1w #(
       end
 
       // Bank mux, an OR of the banks gated by a one-hot select
-      genvar bit_index;
-      for (bit_index = 0; bit_index < ROW_W; bit_index = bit_index + 1) begin : g_column
-        wire [BANKS-1:0] column;
-
-        genvar column_bank;
-        for (column_bank = 0; column_bank < BANKS; column_bank = column_bank + 1) begin : g_gather
-          assign column[column_bank] = bank_rd_data[column_bank*ROW_W+bit_index];
-        end
-
-        assign row_rd_data[bit_index] = |column;
-      end
+      jf_or_mux #(
+          .WIDTH(ROW_W),
+          .WAYS (BANKS)
+      ) u_bank_mux (
+          .in_data (bank_rd_data),
+          .out_data(row_rd_data)
+      );
 
       genvar bank;
       genvar slice;

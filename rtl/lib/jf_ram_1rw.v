@@ -171,17 +171,13 @@ module jf_ram_1rw #(
       end
 
       // Read mux, an OR of the banks gated by a one-hot select
-      genvar bit_index;
-      for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_column
-        wire [BANKS-1:0] column;
-
-        genvar column_bank;
-        for (column_bank = 0; column_bank < BANKS; column_bank = column_bank + 1) begin : g_gather
-          assign column[column_bank] = bank_rd_data[column_bank*WIDTH+bit_index];
-        end
-
-        assign rd_data[bit_index] = |column;
-      end
+      jf_or_mux #(
+          .WIDTH(WIDTH),
+          .WAYS (BANKS)
+      ) u_read_mux (
+          .in_data (bank_rd_data),
+          .out_data(rd_data)
+      );
 
       genvar bank;
       genvar slice;
