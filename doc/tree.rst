@@ -15,20 +15,21 @@ level 2 is in RAM.
 
 The modules of the tree are listed below.
 
-================== ==========================================================
-Module             Content
-================== ==========================================================
-``jf_tree``        op decode, young entry, outputs, the mirror of level 3
-                   heads, the RAM levels and their forwarding
-``jf_tree_ff``     flip-flop levels and the issue to the first RAM level
-``jf_tree_level``  one RAM level: node array, head array, read and write
-                   stages, bypass, node update
-``jf_tree_ahead``  forwarding of heads that a RAM level computes in the cycle
-                   in which the level above needs them
-``jf_tree_node``   sorted node update, one slot out and one entry in
-``jf_tree_cmp``    key comparator with the clamp outcome
-``jf_tree_argmin`` child with the smallest subtree counter
-================== ==========================================================
+===================== =======================================================
+Module                Content
+===================== =======================================================
+``jf_tree``           op decode, young entry, outputs, the mirror of level 3
+                      heads, the RAM levels and their forwarding
+``jf_tree_ff``        flip-flop levels and the issue to the first RAM level
+``jf_tree_level``     one RAM level: node array, head array, read and write
+                      stages, bypass, node update
+``jf_tree_ahead``     forwarding of heads that a RAM level computes in the
+                      cycle in which the level above needs them
+``jf_tree_node``      sorted node update, one slot out and one entry in
+``jf_tree_cmp``       key comparator with the clamp outcome
+``jf_tree_argmin``    child with the smallest subtree counter
+``jf_tree_mode_copy`` one copy of the SP mode register
+===================== =======================================================
 
 1.1 Node word
 -------------
@@ -82,8 +83,9 @@ Keys are ordered as in the interface specification, section 5.1, and
 ``tree_sp_mode`` is registered inside the tree, because the policy only
 changes while the tree is empty. Each flip-flop level, each RAM level, each
 level of ``jf_tree_ahead`` and the root outputs have their own copy of that
-register, so that no one flip-flop drives every comparator. The copies carry
-the ``keep`` attribute, because synthesis would otherwise merge them into one.
+register, so that no one flip-flop drives every comparator. Each copy is an
+instance of ``jf_tree_mode_copy``, whose register carries the ``keep``
+attribute, because synthesis would otherwise merge the copies into one.
 The flip-flop levels compare the inserted key before the clamp, and its clamp
 outcome overrides the result late in the cycle. The RAM levels compare the
 clamped key of ``tree_op_entry`` with the outcome, which travels down beside

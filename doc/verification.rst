@@ -1392,7 +1392,9 @@ and not by a mutant.
 The table holds the rows counted below at commit f945f03. After the merge of
 the head mark and the moved enqueue replica (16aef3d), every run row still
 found its text, and 15 of them stood on other lines. Only their line column
-was changed, so no row's text or fault differs from its draw.
+was changed, so no row's text or fault differs from its draw. When the SP
+mode copies of the tree moved into ``jf_tree_mode_copy``, rows M33 and M34
+moved up to lines 275 and 339 and were changed in the same way.
 
 =========== ==== ==================================================
 State       Rows Ids

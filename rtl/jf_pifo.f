@@ -15,6 +15,7 @@ rtl/jf_aft.v
 rtl/jf_tree_cmp.v
 rtl/jf_tree_argmin.v
 rtl/jf_tree_node.v
+rtl/jf_tree_mode_copy.v
 rtl/jf_tree_ahead.v
 rtl/jf_tree_level.v
 rtl/jf_tree_ff.v

@@ -434,20 +434,18 @@ module jf_tree (
   // Root outputs
   // ==========================================================================
 
-  reg  sp_mode_q;
+  wire sp_mode_q;
   wire child_lt_second;
 
   // Policy copy of the root outputs. Every level and every forwarding level
-  // registers its own copy too, and keep stops synthesis from merging them,
-  // so that no one flip-flop drives the comparators of the whole tree.
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sp_mode_q <= 1'b0;
-    end else begin
-      sp_mode_q <= tree_sp_mode;
-    end
-  end
+  // has its own copy too, so that no one flip-flop drives the comparators of
+  // the whole tree.
+  jf_tree_mode_copy u_mode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .sp_mode  (tree_sp_mode),
+      .sp_mode_q(sp_mode_q)
+  );
 
   jf_tree_cmp u_second_cmp (
       .sp_mode(sp_mode_q),

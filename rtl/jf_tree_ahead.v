@@ -108,18 +108,12 @@ module jf_tree_ahead #(
 
   generate
     for (l = 0; l < LEVELS; l = l + 1) begin : g_mode
-      reg sp_mode_q;
-
-      (* keep *)
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sp_mode_q <= 1'b0;
-        end else begin
-          sp_mode_q <= sp_mode;
-        end
-      end
-
-      assign level_sp_mode[l] = sp_mode_q;
+      jf_tree_mode_copy u_mode (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .sp_mode  (sp_mode),
+          .sp_mode_q(level_sp_mode[l])
+      );
     end
   endgenerate
 

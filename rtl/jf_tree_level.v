@@ -238,16 +238,14 @@ module jf_tree_level #(
   assign refill_valid = !LEAF && (child_count[head_tag*CNT_W+:CNT_W] != {CNT_W{1'b0}});
 
   // Policy copy of this level, kept through synthesis
-  reg sp_mode_q;
+  wire sp_mode_q;
 
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sp_mode_q <= 1'b0;
-    end else begin
-      sp_mode_q <= sp_mode;
-    end
-  end
+  jf_tree_mode_copy u_mode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .sp_mode  (sp_mode),
+      .sp_mode_q(sp_mode_q)
+  );
 
   genvar i;
   generate

@@ -171,20 +171,20 @@ module jf_tree_chk (
   logic [LEVELS-FF-1:0] ahead_sp_mode;
 
   for (genvar k = 0; k < FF; k++) begin : g_ff_mode
-    assign ff_sp_mode[k] = jf_tree.u_ff.g_ff[k].sp_mode_q;
+    assign ff_sp_mode[k] = jf_tree.u_ff.g_ff[k].u_mode.sp_mode_q;
   end
 
   for (genvar r = 0; r < LEVELS - FF; r++) begin : g_ram_mode
-    assign ram_sp_mode[r]   = jf_tree.g_ram[r].u_level.sp_mode_q;
-    assign ahead_sp_mode[r] = jf_tree.u_ahead.g_mode[r].sp_mode_q;
+    assign ram_sp_mode[r]   = jf_tree.g_ram[r].u_level.u_mode.sp_mode_q;
+    assign ahead_sp_mode[r] = jf_tree.u_ahead.g_mode[r].u_mode.sp_mode_q;
   end
 
   // Every level's copy of the policy register holds the root copy
   sp_mode_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (ff_sp_mode == {FF{jf_tree.sp_mode_q}}) &&
-                   (ram_sp_mode == {(LEVELS - FF){jf_tree.sp_mode_q}}) &&
-                   (ahead_sp_mode == {(LEVELS - FF){jf_tree.sp_mode_q}}));
+                   (ff_sp_mode == {FF{jf_tree.u_mode.sp_mode_q}}) &&
+                   (ram_sp_mode == {(LEVELS - FF){jf_tree.u_mode.sp_mode_q}}) &&
+                   (ahead_sp_mode == {(LEVELS - FF){jf_tree.u_mode.sp_mode_q}}));
 
   // ==========================================================================
   // Flip-flop levels
