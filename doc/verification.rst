@@ -1465,7 +1465,10 @@ because neither RAM test builds it.
 After the merge of the head mark and the moved enqueue replica (16aef3d),
 every run row still found its text, and 15 of them stood on other lines. Only
 their line column was changed (f945f03), so no row's text or fault differs
-from its draw. The table now holds the rows counted below.
+from its draw. When the SP mode copies of the tree moved into
+``jf_tree_mode_copy`` and the one-hot OR muxes of the RAM wrappers into
+``jf_or_mux``, the rows on the moved lines were changed in the same way. The
+table now holds the rows counted below.
 
 =========== ==== ==================================================
 State       Rows Ids
