@@ -106,23 +106,27 @@ module jf_rank_clamp (
   wire [JF_WROUND_W-1:0] sp_round = wkey[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W];
 
   // The class of a next descriptor arrives with the RAM read, late in the
-  // cycle. Every class therefore tests the round against its own window and
-  // forms its own limits, and the class selects among the outcomes, so that
-  // the class decode and its fan-out do not stand ahead of the carry chains.
+  // cycle, and a pick arrives late from the rank engine's own compare. Every
+  // class therefore tests the round against both registers of its pairs and
+  // forms its limits ahead of either. A pick selects only its class's outcome
+  // bits, and the class selects the limits and the pick for them, so that no
+  // pick drives the fan-out of a limit ahead of the clamp outcome.
   wire [CLASS_COUNT-1:0] round_below;
   wire [CLASS_COUNT-1:0] round_under_ceiling;
-  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_floor;
-  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_ceiling;
+  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_floor_new;
+  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_floor_old;
+  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_ceiling_new;
+  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_ceiling_old;
 
   genvar class_index;
   generate
     for (class_index = 0; class_index < CLASS_COUNT; class_index = class_index + 1) begin : g_class
-      wire [JF_WROUND_W-1:0] class_base_new = sp_rb_new[class_index*JF_WROUND_W+:JF_WROUND_W];
-      wire [JF_WROUND_W-1:0] class_base_old = sp_rb_old[class_index*JF_WROUND_W+:JF_WROUND_W];
-      wire [JF_WROUND_W-1:0] class_high_new = sp_rh_new[class_index*JF_WROUND_W+:JF_WROUND_W];
-      wire [JF_WROUND_W-1:0] class_high_old = sp_rh_old[class_index*JF_WROUND_W+:JF_WROUND_W];
-      wire class_base_pick_old = sp_rb_pick_old[class_index];
-      wire class_high_pick_old = sp_rh_pick_old[class_index];
+      localparam integer LSB = class_index * JF_WROUND_W;
+
+      wire [JF_WROUND_W-1:0] class_base_new = sp_rb_new[LSB+:JF_WROUND_W];
+      wire [JF_WROUND_W-1:0] class_base_old = sp_rb_old[LSB+:JF_WROUND_W];
+      wire [JF_WROUND_W-1:0] class_high_new = sp_rh_new[LSB+:JF_WROUND_W];
+      wire [JF_WROUND_W-1:0] class_high_old = sp_rh_old[LSB+:JF_WROUND_W];
 
       // round - (high - span) and round - (base + span + 1)
       wire [JF_WROUND_W-1:0] round_below_new = sp_round + ~class_high_new + SP_BELOW_ADD;
@@ -130,21 +134,16 @@ module jf_rank_clamp (
       wire [JF_WROUND_W-1:0] round_above_new = sp_round + ~class_base_new + SP_ABOVE_ADD;
       wire [JF_WROUND_W-1:0] round_above_old = sp_round + ~class_base_old + SP_ABOVE_ADD;
 
-      assign round_below[class_index] =
-          class_high_pick_old ? round_below_old[JF_WROUND_W-1] : round_below_new[JF_WROUND_W-1];
-      assign round_under_ceiling[class_index] =
-          class_base_pick_old ? round_above_old[JF_WROUND_W-1] : round_above_new[JF_WROUND_W-1];
+      assign round_below[class_index] = sp_rh_pick_old[class_index] ?
+          round_below_old[JF_WROUND_W-1] : round_below_new[JF_WROUND_W-1];
+      assign round_under_ceiling[class_index] = sp_rb_pick_old[class_index] ?
+          round_above_old[JF_WROUND_W-1] : round_above_new[JF_WROUND_W-1];
 
       // Limits
-      wire [JF_WROUND_W-1:0] round_floor_new = class_high_new - SP_SPAN;
-      wire [JF_WROUND_W-1:0] round_floor_old = class_high_old - SP_SPAN;
-      wire [JF_WROUND_W-1:0] round_ceiling_new = class_base_new + SP_SPAN;
-      wire [JF_WROUND_W-1:0] round_ceiling_old = class_base_old + SP_SPAN;
-
-      assign round_floor[class_index*JF_WROUND_W+:JF_WROUND_W] =
-          class_high_pick_old ? round_floor_old : round_floor_new;
-      assign round_ceiling[class_index*JF_WROUND_W+:JF_WROUND_W] =
-          class_base_pick_old ? round_ceiling_old : round_ceiling_new;
+      assign round_floor_new[LSB+:JF_WROUND_W] = class_high_new - SP_SPAN;
+      assign round_floor_old[LSB+:JF_WROUND_W] = class_high_old - SP_SPAN;
+      assign round_ceiling_new[LSB+:JF_WROUND_W] = class_base_new + SP_SPAN;
+      assign round_ceiling_old[LSB+:JF_WROUND_W] = class_base_old + SP_SPAN;
     end
   endgenerate
 
@@ -152,8 +151,15 @@ module jf_rank_clamp (
   wire class_empty = sp_empty[sp_class];
   wire class_below = !class_empty && round_below[sp_class];
   wire class_above = !class_empty && !class_below && !round_under_ceiling[sp_class];
-  wire [JF_WROUND_W-1:0] round_low = round_floor[sp_class*JF_WROUND_W+:JF_WROUND_W];
-  wire [JF_WROUND_W-1:0] round_high = round_ceiling[sp_class*JF_WROUND_W+:JF_WROUND_W];
+
+  wire class_base_pick_old = sp_rb_pick_old[sp_class];
+  wire class_high_pick_old = sp_rh_pick_old[sp_class];
+  wire [JF_WROUND_W-1:0] round_low = class_high_pick_old ?
+      round_floor_old[sp_class*JF_WROUND_W+:JF_WROUND_W] :
+      round_floor_new[sp_class*JF_WROUND_W+:JF_WROUND_W];
+  wire [JF_WROUND_W-1:0] round_high = class_base_pick_old ?
+      round_ceiling_old[sp_class*JF_WROUND_W+:JF_WROUND_W] :
+      round_ceiling_new[sp_class*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WROUND_W-1:0] class_round = class_below ? round_low :
                                        class_above ? round_high : sp_round;
 
