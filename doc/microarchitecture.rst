@@ -406,8 +406,11 @@ of ahead of the clamp. The window limits that replace a clamped key
 last. The class bits of the clamped rank reach the SP live counts
 (``n[k]``) in the same cycle, so no carry chain may follow the pick compare.
 Under SP the class of a refill arrives with the next-word read, so every class
-tests the round against its own register pairs and forms its own limits, and
-the class then selects one outcome bit of each test and one pair of limits.
+tests the round against both registers of its pairs and forms its limits. The
+picks select only the outcome bits of their own class, and the class then
+selects an outcome bit of each test, the limits and the picks that choose
+between them. A pick therefore never drives the fan-out of a limit ahead of
+the clamp outcome.
 The tracker reads only the registers and picks of each pair, and the picked
 values ``rank_base_w`` to ``rank_sp_rh`` serve the rank engine alone.
 
