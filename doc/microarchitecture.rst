@@ -467,8 +467,8 @@ over its own lane only, so the other entries of the row keep their contents.
 A read fetches the whole row. The bank and the lane of the read are
 registered while ``rd_en`` is asserted and select the entry from the row in
 the next cycle, so the read latency is one cycle, as for a flip-flop array.
-Each registered select gates the word of its bank or lane, and ``jf_or_mux``
-ORs the gated words.
+The registered selects are one-hot, and ``jf_or_mux`` forms the output as
+the OR of the words, each gated by its select bit.
 On a cycle without ``rd_en`` the macros and both selects hold, so ``rd_data``
 keeps the entry last read, even when that entry is written meanwhile. A read
 and a write of the same row in one cycle return the row as it was before the

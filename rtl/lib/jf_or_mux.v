@@ -1,13 +1,14 @@
 // ============================================================================
-// jf_or_mux.v : OR of one-hot gated words
+// jf_or_mux.v : one-hot select mux as an AND-OR
 // ============================================================================
 
 module jf_or_mux #(
-    parameter WIDTH = 32,
-    parameter WAYS  = 2
+    parameter integer WIDTH = 32,
+    parameter integer WAYS  = 2
 ) (
-    input  [WAYS*WIDTH-1:0] in_data,
-    output [     WIDTH-1:0] out_data
+    input  wire [WAYS*WIDTH-1:0] in_data,
+    input  wire [      WAYS-1:0] select,
+    output wire [     WIDTH-1:0] out_data
 );
 
   genvar bit_index;
@@ -20,7 +21,7 @@ module jf_or_mux #(
         assign column[way] = in_data[way*WIDTH+bit_index];
       end
 
-      assign out_data[bit_index] = |column;
+      assign out_data[bit_index] = |(column & select);
     end
   endgenerate
 

@@ -174,13 +174,14 @@ module jf_ram_1r1w #(
       wire [MACRO_ADDR_W-1:0] macro_rd_addr;
       wire [      BANK_W-1:0] wr_bank;
       wire [      BANK_W-1:0] rd_bank;
-      wire [ BANKS*ROW_W-1:0] bank_rd_data;
+      wire [ BANKS*ROW_W-1:0] bank_words;
+      wire [       BANKS-1:0] bank_selected;
 
       // Lane split
       if (LANES > 1) begin : g_lanes
         wire [LANE_ADDR_W-1:0] wr_lane = wr_addr[LANE_ADDR_W-1:0];
         wire [LANE_ADDR_W-1:0] rd_lane = rd_addr[LANE_ADDR_W-1:0];
-        wire [      ROW_W-1:0] lane_rd_data;
+        wire [      LANES-1:0] lane_selected;
 
         assign wr_row = wr_addr[ADDR_W-1:LANE_ADDR_W];
         assign rd_row = rd_addr[ADDR_W-1:LANE_ADDR_W];
@@ -199,16 +200,16 @@ module jf_ram_1r1w #(
           end
 
           assign row_wr_mask[lane*WIDTH+:WIDTH] = {WIDTH{wr_lane == LANE_ID}};
-          assign lane_rd_data[lane*WIDTH+:WIDTH] =
-              row_rd_data[lane*WIDTH+:WIDTH] & {WIDTH{lane_selected_q}};
+          assign lane_selected[lane] = lane_selected_q;
         end
 
-        // Lane mux, an OR of the lanes gated by a one-hot select
+        // Lane mux
         jf_or_mux #(
             .WIDTH(WIDTH),
             .WAYS (LANES)
         ) u_lane_mux (
-            .in_data (lane_rd_data),
+            .in_data (row_rd_data),
+            .select  (lane_selected),
             .out_data(rd_data)
         );
       end else begin : g_one_lane
@@ -236,12 +237,13 @@ module jf_ram_1r1w #(
         assign rd_bank       = 1'b0;
       end
 
-      // Bank mux, an OR of the banks gated by a one-hot select
+      // Bank mux
       jf_or_mux #(
           .WIDTH(ROW_W),
           .WAYS (BANKS)
       ) u_bank_mux (
-          .in_data (bank_rd_data),
+          .in_data (bank_words),
+          .select  (bank_selected),
           .out_data(row_rd_data)
       );
 
@@ -262,7 +264,8 @@ module jf_ram_1r1w #(
           end
         end
 
-        assign bank_rd_data[bank*ROW_W+:ROW_W] = bank_word & {ROW_W{bank_selected_q}};
+        assign bank_words[bank*ROW_W+:ROW_W] = bank_word;
+        assign bank_selected[bank]           = bank_selected_q;
 
         for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
           localparam LSB = slice * MACRO_WIDTH;

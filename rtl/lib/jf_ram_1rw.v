@@ -156,7 +156,8 @@ module jf_ram_1rw #(
       wire                    rd_en = en && !wr_en;
       wire [MACRO_ADDR_W-1:0] macro_addr;
       wire [      BANK_W-1:0] bank_sel;
-      wire [ BANKS*WIDTH-1:0] bank_rd_data;
+      wire [ BANKS*WIDTH-1:0] bank_words;
+      wire [       BANKS-1:0] bank_selected;
 
       // Address split
       if (ADDR_W > MACRO_ADDR_W) begin : g_addr_split
@@ -170,12 +171,13 @@ module jf_ram_1rw #(
         assign bank_sel   = 1'b0;
       end
 
-      // Read mux, an OR of the banks gated by a one-hot select
+      // Read mux
       jf_or_mux #(
           .WIDTH(WIDTH),
           .WAYS (BANKS)
       ) u_read_mux (
-          .in_data (bank_rd_data),
+          .in_data (bank_words),
+          .select  (bank_selected),
           .out_data(rd_data)
       );
 
@@ -195,7 +197,8 @@ module jf_ram_1rw #(
           end
         end
 
-        assign bank_rd_data[bank*WIDTH+:WIDTH] = bank_word & {WIDTH{bank_selected_q}};
+        assign bank_words[bank*WIDTH+:WIDTH] = bank_word;
+        assign bank_selected[bank]           = bank_selected_q;
 
         for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
           localparam LSB = slice * MACRO_WIDTH;
