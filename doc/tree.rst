@@ -198,35 +198,41 @@ register that is low in reset and in the first cycle after it.
 
 The whole block was synthesized and timed with ``make synth`` (Yosys and
 OpenSTA, full build with the RAMs on ASAP7 macros, slow corner, 2,778 ps,
-ideal clocks, no wires) at commit 16aef3d, once with every module mapped on
+ideal clocks, no wires) at commit aa342ac, once with every module mapped on
 its own (``SYNTH_FLATTEN=none``, the default) and once with every unit
 mapped as one module (``SYNTH_FLATTEN=units``), as the layout flow maps the
-unit it lays out. No path fails in either. The worst path ending in each
-unit is listed below (slack in ps).
+unit it lays out. No path fails in the first. In the second the paths from
+the high pair register of the rank window through its pick compare, the
+clamp in ``jf_aft`` and the entering rank into the live count of the window
+fail by up to 129.7 ps. The worst path ending in each unit is listed below
+(slack in ps, path of the first mapping).
 
 ========== ========== ========== ======================================================
-Unit       none       units      Worst path ending in the unit (both mappings)
+Unit       none       units      Worst path ending in the unit
 ========== ========== ========== ======================================================
-jf_tree    +99.6      +105.7     SP round high register of the rank window, refill
-                                 clamp in ``jf_aft``, refill compare and level 2 node
-                                 register in ``jf_tree_ff``
-jf_rank    +430.1     +134.9     window register pair, global high and base sums,
+jf_tree    +264.4     +53.3      index register of the popped entry in ``jf_aft``, link
+                                 forwarding compare, refill clamp, refill compare and
+                                 level 2 node register in ``jf_tree_ff``
+jf_rank    +262.3     -129.7     window register pair, global high and base sums,
                                  live count of the window
 jf_deq     +867.9     +768.5     ``mac_credit_count`` input, grant register
-jf_regs    +992.5     +1,018.4   SP round high register, clamp outcome, clamp counter
-                                 event register
-jf_qm      +1,263.9   +1,088.6   root register, candidate select, next-word read enable
-jf_aft     +1,335.4   +1,147.5   root register, candidate select, dequeue state bank
-                                 select or read enable
-jf_reclaim +1,447.7   +1,224.7   queue manager register, held entry count
+jf_regs    +1,082.8   +1,192.5   index register of the popped entry, clamp outcome,
+                                 clamp counter event register
+jf_aft     +1,389.7   +1,022.0   payload macro read, dequeue replica write data
+jf_qm      +1,392.2   +1,055.9   dequeue queue address register, occupancy of the
+                                 commit stage
+jf_reclaim +1,447.7   +1,373.3   queue manager register, held entry count
 outputs    +1,463.6   +1,525.3   FIFO read pointer, ``m_rsp_tdata`` or ``m_deq_tdata``
 ========== ========== ========== ======================================================
 
-The block takes 455,488 cells and 603,866 um2 in the first mapping and
-416,662 cells and 600,569 um2 in the second, of which the tree takes 217,510
-and 184,831 cells. Packing narrow arrays several entries to a macro row
-(microarchitecture document, section 7) cut the area from 825,474 um2 at
-commit 5883d5f.
+The block takes 459,855 cells and 604,863 um2 in the first mapping and
+428,689 cells and 601,788 um2 in the second, of which the tree takes 206,036
+and 184,689 cells. At commit 16aef3d, before the SP class tests of the clamp
+were formed for every class, the two mappings gave +99.6 and +105.7 ps, the
+worst paths of both running from the SP round high register of the rank
+window through the refill clamp into the level 2 node registers. Packing
+narrow arrays several entries to a macro row (microarchitecture document,
+section 7) cut the area from 825,474 um2 at commit 5883d5f.
 
 The refill key no longer waits for the payload read. The SRPT key is the
 enqueue units less the head mark, both read in ``jf_aft``, and the refill

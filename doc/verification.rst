@@ -1378,7 +1378,9 @@ The points between the two pairs are the constant functions, the unreachable
 defaults, the leaf push arm and the start-only blocks of section 9.4, and none
 of them was hit. On the earlier RTL of commit 648f001 the second pair gave
 92.3 percent of 1,623 lines and 94.2 percent of 772 branches. Every cover
-point of section 5 was reached.
+point of section 5 was reached. In the ``.ci/run`` of commit aa342ac the
+first pair gave 1,540 of 1,540 lines and 766 of 766 branches, and every cover
+point was reached again. The second pair was not measured there.
 
 A few points are reached by unit tests only. The register testbench holds a
 per-queue read while a per-queue write takes the port, and the other way
@@ -1570,11 +1572,12 @@ count never exceeds 4, which ``jf_qm_chk`` asserts.
 The table holds 39 rows that are run (37 in state live, M05 and M37 waived),
 19 in control and 20 in datapath logic. Both waivers that the table allows
 are taken, so a later survivor must get a new test or a stronger check. The
-whole target has not been run on the 43 rows. The run of the eight new rows
-took 7 minutes 17 seconds with two jobs on a loaded machine, including the
-six clean runs, at about one minute per row. The new rows and the two RAM
-test baselines therefore add about 3 minutes to ``make mutants`` at the
-default of four jobs.
+run of the eight new rows alone took 7 minutes 17 seconds with two jobs on a
+loaded machine, including the six clean runs. The whole target ran in the
+``.ci/run`` of commit aa342ac, after the one-hot muxes of the RAM wrappers
+and the SP mode copies of the tree had moved into modules of their own: all
+39 rows found their lines, 37 were killed and 2 waived, in 13 minutes 27
+seconds.
 
 11 Formal proofs
 ================
@@ -1770,8 +1773,11 @@ the longest jobs were tree_deep_cover_host (143 s) and tree_preload_sp
 (137 s), a quarter of the 600-second limit. An earlier
 ``make formal JOBS=1`` run at commit fca3304, one job at a time at a load
 average of 7 to 12, took 40 min 12 s, with the same two jobs longest (144 s
-each). The target was not timed with ``JOBS=8``, as continuous integration
-runs it, in which the jobs share the machine.
+each). In the ``.ci/run`` of commit aa342ac, which runs ``make formal
+JOBS=8`` under the same load limit, beside one place-and-route run, two
+syntheses and a gate-level run, every job passed, the target took 20 min
+15 s, and the longest jobs were tree_deep_cover_host (149 s) and
+tree_preload_sp (139 s).
 
 The time limit is wall time, so a job that shares its core with other
 processes reaches it sooner. In one ``make formal JOBS=4`` run at commit
@@ -2090,6 +2096,16 @@ was made by hand and is not part of the target. Earlier runs of the
 hierarchy-kept netlist passed on commits a486e8b (85,713 cells), edcc3a5
 (86,101 cells) and 09c9d17 (92,094 cells).
 
+Both mappings passed again at commit aa342ac, the release RTL, one after the
+other from empty build directories beside one place-and-route run and two
+syntheses. The hierarchy-kept netlist had 109,297 cells and its target took
+16 min, and the flattened one 101,064 cells and 14 min. On both netlists
+``reset_mid_traffic`` ran 4,616 cycles with 9 resets, 2,652 pops and 322
+rollbacks, ``rand_mix`` ran 319,355 cycles with 66 resets, 86,369 pops and
+6,725 rollbacks, and the ready outputs rose 10 cycles after reset from
+unknown state, with 82 cycles checked. The counts differ from those above
+because the RTL and the tests changed in between.
+
 Two gates were changed by hand in copies of the netlist of commit a486e8b, to
 see that the runs can fail. An XOR2 made XNOR2 in a key comparator of the root node failed
 ``reset_mid_traffic`` with pop-order errors, and ``rand_mix`` did not end
@@ -2109,8 +2125,8 @@ simulated.
 
 ``make pnr PNR_TOP=<unit>`` runs the OpenROAD flow from synthesis to the
 final report on one unit, because the whole block is far above the 40,000
-cells that route in reasonable time and memory on this machine (455,488
-cells at full size in ``make synth`` at commit 16aef3d). ``PNR_SIZE=small``, the default, reads
+cells that route in reasonable time and memory on this machine (459,855
+cells at full size in ``make synth`` at commit aa342ac). ``PNR_SIZE=small``, the default, reads
 ``rtl/jf_pifo_small.f`` and ``PNR_SIZE=full`` reads ``rtl/jf_pifo.f``. Both
 define ``JF_ASAP7_MACROS``, so an array above 4,096 bits is tiled onto
 fakeregfile macros, which the flow's macro placer places. Every unit is laid
@@ -2283,7 +2299,7 @@ the port delays in picoseconds rather than as fractions of the period.
 13.3 Full size
 --------------
 
-The full-size netlist of ``make synth`` at commit 16aef3d gives the unit
+The full-size netlist of ``make synth`` at commit aa342ac gives the unit
 sizes below, with fan-out buffers counted as cells and the macros counted
 apart. Every macro is a ``fakeregfile_128x64`` (8.36 by 33.6 um) except ten
 ``fakeregfile_32x46`` in the tree. A unit of about 40,000 cells or fewer can
@@ -2293,13 +2309,13 @@ be laid out at full size on this machine.
 Unit        Cells    Macros  Full-size layout
 =========== ======== ======= ==============================================
 jf_deq      4,274    0       pass (section 13.1)
-jf_reclaim  22,058   128     meets the clock after the clock tree, global
+jf_reclaim  22,041   128     meets the clock after the clock tree, global
                              routing not finished
-jf_rank     29,604   128     misses the clock after the clock tree
-jf_regs     31,310   256     misses the clock after the clock tree
-jf_aft      59,434   480     too large, not run
-jf_qm       90,695   768     too large, not run
-jf_tree     217,510  186     too large, not run
+jf_rank     30,864   128     misses the clock after the clock tree
+jf_regs     31,425   256     misses the clock after the clock tree
+jf_aft      73,841   480     too large, not run
+jf_qm       90,596   768     too large, not run
+jf_tree     206,036  186     too large, not run
 =========== ======== ======= ==============================================
 
 ``jf_deq``, which has no macros, was laid out with the settings of the small
@@ -2356,7 +2372,8 @@ jf_regs     5f6fd30 Worst setup slack -934.4 ps after detailed placement and
 The figures are the flow's own reports at the WC corner
 (``3_detailed_place.rpt`` and ``4_cts_final.rpt``). No run with macros
 reached detailed routing. The RTL of ``jf_rank`` and ``jf_regs`` at commit
-5f6fd30 is the current one, and that of ``jf_reclaim`` at commit d3c38d9.
+5f6fd30, and that of ``jf_reclaim`` at commit d3c38d9, equals the released
+RTL in function (section 13.4).
 
 The read-ahead FIFOs and the packing closed the walker's path in
 ``jf_reclaim``. The two misses left are both wires across a die that the
@@ -2366,4 +2383,39 @@ through their bank select in the same cycle, which a register on each side
 of the banks would split. In ``jf_rank`` the tree's head entry enters the
 window update from the port, and the 30 percent input budget leaves too
 little for that update.
+
+13.4 RTL changed after a layout
+-------------------------------
+
+Three changes reached the RTL after some of the layouts above were made, and
+none of them changes the function of a module. The one-hot OR muxes of the
+RAM wrappers became one module, ``jf_or_mux`` (commits 4fd75a2 and 8284840),
+the SP mode copies of the tree became ``jf_tree_mode_copy`` (commit b77bd16),
+and the SP class tests of ``jf_rank_clamp`` were moved ahead of the class
+select (commits 790e11f and 2f41224). Each new module was compared with the
+module it replaced by the runs listed below, none of which is a make target
+or part of continuous integration. Each run was also made once against a
+copy with a deliberate fault and failed there.
+
+================== ============================================================
+Module             Run
+================== ============================================================
+``jf_ram_1r1w``,   Yosys ``equiv_make``, ``equiv_simple -seq 2``,
+``jf_ram_1rw``     ``equiv_induct -seq 2`` and ``equiv_status -assert`` after
+                   ``memory -nomap`` and ``async2sync``, with the macros as
+                   black boxes, for each of the 112 shapes that the two builds
+                   and the RAM testbench use, with and without
+                   ``JF_ASAP7_MACROS`` (commit 8284840 against commit 2f3510b)
+``jf_tree`` and    the same steps on each module instance of both builds, with
+its levels         and without ``JF_ASAP7_MACROS`` (commit b77bd16 against
+                   commit 2f3510b)
+``jf_rank_clamp``  a Yosys miter of the two modules, written as an AIG and
+                   proved unsatisfiable by ABC ``iprove`` (commit 2f41224
+                   against commit 16aef3d)
+================== ============================================================
+
+The layouts of section 13.1 made before these commits therefore stand for
+the released RTL of their units. The flow's synthesis of the small
+``jf_tree`` keeps 732 flip-flops before and after the mode copies moved, 5 of
+them the kept copies.
 
