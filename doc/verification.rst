@@ -2210,35 +2210,47 @@ takes in the tile at x = 0 to 3.99 um, whose window ends at 7.99 um.
 ------------
 
 The units below were laid out with ``make pnr`` on a shared 8-core machine.
-Slack is in picoseconds. The first three rows were checked with the current
-version of the check. The next rows were checked with an earlier version,
-which read the project SDC and also traced the wires and pin shapes of every
-routed net for opens, compared the router's DRC report with its markers in
-the layout and checked that every net was annotated with parasitics. The RTL
-of each of these units is unchanged since the commit of its layout.
+Slack is in picoseconds. Cells are those of the detailed placement (tap cells
+counted, fill cells not), and the area is the standard-cell area of the final
+layout (``6_report.log``). Rows marked "current" were checked with the
+current version of the check. The two ``jf_deq`` rows were checked with an
+earlier version only, which read the project SDC and also traced the wires
+and pin shapes of every routed net for opens, compared the router's DRC
+report with its markers in the layout and checked that every net was
+annotated with parasitics. The RTL of each unit at the commit of its layout
+equals the released RTL in function (section 13.4).
 
-========== ===== ======= ====== ======== ======== ======= ======== ======= === ======
+========== ===== ======= ====== ======== ======== ======= ======== ======= === =============
 Unit       Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Result
-========== ===== ======= ====== ======== ======== ======= ======== ======= === ======
-jf_tree    small 2aadb9f 7,743  993.9    +617.7   +26.5   +1,321.1 +36.3   0   pass
-jf_reclaim small 2aadb9f 3,974  557.0    +993.6   +14.3   +1,057.3 +30.9   0   pass
-jf_deq     small 5f6fd30 3,889  -        +891.0   +9.1    +1,470.5 +51.4   0   pass
-jf_regs    small 70f693a 9,962  1,390.6  +1,541.7 +15.3   +1,761.3 +27.3   0   pass
-jf_rank    small 846547c 20,104 2,507.8  +415.8   +38.4   +848.6   +30.4   0   pass
-jf_deq     full  d4bda8b 4,070  542.7    +820.6   +11.4   +1,442.8 +51.4   0   pass
-========== ===== ======= ====== ======== ======== ======= ======== ======= === ======
+========== ===== ======= ====== ======== ======== ======= ======== ======= === =============
+jf_tree    small 2aadb9f 7,743  1,007.2  +617.7   +26.5   +1,321.1 +36.3   0   pass, current
+jf_reclaim small 2aadb9f 3,974  566.9    +993.6   +14.3   +1,057.3 +30.9   0   pass, current
+jf_deq     small 5f6fd30 3,889  -        +891.0   +9.1    +1,470.5 +51.4   0   pass, current
+jf_regs    small 67c3739 9,962  1,408.8  +1,541.7 +15.3   +1,761.3 +27.3   0   pass, current
+jf_rank    small 67c3739 20,104 2,536.5  +415.8   +38.4   +848.6   +30.4   0   pass, current
+jf_qm      small 16aef3d 30,667 4,316.4  +607.8   +53.4   +1,034.3 +21.4   0   pass, current
+jf_aft     small 2f41224 35,253 -        -0.2     -       -        -       -   not finished
+jf_deq     full  d4bda8b 4,070  -        +820.6   +11.4   +1,442.8 +51.4   0   pass, earlier
+========== ===== ======= ====== ======== ======== ======= ======== ======= === =============
 
-Two runs on the current RTL were stopped in detailed routing to free the
-machine, with the flow's worst setup slack at the WC corner as listed below.
-``jf_qm`` (29,594 cells at commit 16aef3d) gave +499.9 after the clock tree
-and +495.7 after global routing. ``jf_aft`` (23,436 cells at commit 7db2d41)
-gave +1.7 after the clock tree and -6.7 after global routing, on the path
-from the ``qm_la_next`` input through the refill clamp to the
-``tree_op_entry`` output. Earlier layouts of both passed: ``jf_qm`` at
-commit 2977244 (+572.2) and ``jf_aft`` at commit c78aa9b (+6.3), before the
-enqueue replica moved into ``jf_aft``. A new ``jf_regs`` and a new
-``jf_rank`` run of the small build, made to check them with the current
-version, were stopped in detailed routing as well.
+The ``jf_qm``, ``jf_rank`` and ``jf_regs`` runs went on from the global
+routing of runs started earlier at the same commits, whose detailed routing
+had been stopped to free the machine (``make pnr`` starts again from the
+first step whose result is missing). Detailed routing of ``jf_qm`` needed
+9.3 GB of memory.
+
+The jf_aft run at commit 2f41224, the released RTL, was still in detailed
+routing (the third of its repair passes, 2,340 violations left) when the
+results were taken, so it has not passed the check. The flow's worst setup
+slack at the WC corner was +0.5 ps after the clock tree and -0.2 ps after
+global routing, on the path from the push FIFO's read pointer through the
+push clamp to the aft_enter_wkey output. Two earlier runs of this unit
+missed after global routing on the path from the qm_la_next input through
+the refill clamp to an output, which crosses the unit between the two
+30 percent port budgets: -6.7 at commit 7db2d41 (23,436 cells) and -30.8 at
+commit 790e11f (34,507 cells), after which the clamp's SP limits were moved
+behind the class select. The earlier layout at commit c78aa9b, before the
+enqueue replica moved into jf_aft, passed with +6.3.
 
 The current check was run on a new ``jf_deq`` layout of the small build at
 commit 5f6fd30 (``make pnr PNR_TOP=jf_deq PNR_CORES=2``, 29 min in all, of
@@ -2263,11 +2275,6 @@ BC hold slack (ps)    51.37
 The flow's own final report (``6_finish.rpt``) gives 891.02 ps as the worst
 setup slack over both corners.
 
-In the earlier layouts the worst setup path of ``jf_aft`` ended at the
-``aft_enter_wkey`` output, with 6.3 ps left of the budget that the 30 percent
-output delay leaves, because the key is clamped in the cycle it leaves the
-unit. The worst setup path of ``jf_qm`` ended at the ``qm_cmt_enq`` output in
-the same way.
 
 13.2 Runs on faulty layouts
 ---------------------------

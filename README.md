@@ -49,6 +49,24 @@ PIFO tree of 21,844 entries. The RTL is Verilog-2005, targets ASAP7 at
   drain handshake for policy changes, per-queue drop and pop counters, a
   rank-clamp counter, and AXI4-Lite registers (`sw/jf_pifo_regs.h`).
 
+## Release
+
+This is version 1.0 of the block. The ID register reads 0x4A460100, and the
+register header gives the same code and version (`JF_PIFO_ID_VALUE`,
+`JF_PIFO_VERSION_MAJOR` 1 and `JF_PIFO_VERSION_MINOR` 0 in
+`sw/jf_pifo_regs.h`). The release contains every unit and feature that the
+requirements list, the documents below, the testbenches, proofs and mutant
+table that the test command runs, and the scripts of `make synth`, `make pnr`
+and `make gls`. `.ci/run` passed on a clean clone of commit aa342ac with an
+empty HOME, in 49 min 23 s. That commit holds the RTL, tests and scripts of the
+release, and the commits after it change the documents only. The measured
+results and the known issues below are those of the released RTL, or of RTL
+equal to it in function where the layout section says so. The release
+misses the targets that the known issues list: the EDF fidelity, the clock
+before placement with every unit mapped as one module, and the clock after
+placement at full size, and the reduced-size jf_aft layout has not passed. No known issue corrupts data or
+hangs the block.
+
 ## Documents
 
 The documents below are kept in doc/.
@@ -88,27 +106,28 @@ with the make target that measured it and the commit of the run.
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window (2,000, 2,000 and 16,000 cycles) | `make test` | 67c3739 |
-| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000 (9,800 pops in 9,800 cycles), no two pops more than 1 cycle apart | `make test` | 67c3739 |
-| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 (150 of 150 cycles, and 18 of 18 in the small build) and 1.000 (600 of 600) | `make test` | 67c3739 |
-| share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600), full build | `make test` | 67c3739 |
+| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window (2,000, 2,000 and 16,000 cycles) | `make test` | aa342ac |
+| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000 (9,800 pops in 9,800 cycles), no two pops more than 1 cycle apart | `make test` | aa342ac |
+| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 (150 of 150 cycles, and 18 of 18 in the small build) and 1.000 (600 of 600) | `make test` | aa342ac |
+| share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600), full build | `make test` | aa342ac |
 | tree head-forwarding chains of depth 1, 2, 3 and 4 in the tree testbench | each reached | 46,040, 34,751, 70,985 and 83,136 | `make test` | 01e24f3 |
-| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles (750 pops in 1,500 cycles), never more than 2 apart | `make test` | 67c3739 |
-| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` | 67c3739 |
-| enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` | 67c3739 |
-| largest enqueue-to-dequeue latency over all top-level tests | printed | 40,523 cycles (large packets held back by SRPT in `pp3_srpt_same_queue_pops`) | `make test` | 67c3739 |
-| every pop takes the minimum visible key | every pop | every pop checked, no error (103 tests passed) | `make test` | 67c3739 |
-| SP priority inversions, 10 queues and 1,000 packets | 0 | 0 (883 of the 1,000 pops had another class visible) | `make test` | 67c3739 |
-| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | 67c3739 |
-| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | 67c3739 |
-| RTL line and branch coverage | 90 % | 100 % after listed exclusions (91.9 % and 94.2 % with only the macro models left out) | `make coverage`, `COV_EXCLUSIONS=files` | 16aef3d |
-| one-line mutants killed | 30, at most 2 waived | 30 killed and 1 waived (M05) of the 31 rows run at f945f03, and 7 killed and 1 waived (M37) of the 8 rows drawn later, run alone at eb72b05. 4 more rows lost their line | `make mutants`, `dv/mutants/run.py --only` | f945f03, eb72b05 (RTL of 16aef3d) |
-| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run, 39 min 17 s with `JOBS=4` beside place-and-route runs, longest job 143 s | `make formal JOBS=4` | 16aef3d |
-| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +99.6 ps, and +105.7 ps with every unit mapped as one module (aim of about +280 ps missed) | `make synth`, `make synth SYNTH_FLATTEN=units` | 16aef3d |
-| cells and area, full size with ASAP7 macros | none | 455,488 cells, 603,866 um2, 1,946 macros | `make synth`, `make elab` | 16aef3d |
-| synthesized netlist of the reduced-size build, hierarchy kept (96,093 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 19 min for the whole target from an empty build directory on a loaded machine | `make gls` | 7db2d41 |
-| same build with every unit flattened (86,432 cells), same tests | pass | pass, 10 min 39 s for the whole target from an empty build directory (not run on the current RTL) | `make gls SYNTH_FLATTEN=units` | 6b7de11 |
-| both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` | 7db2d41, 6b7de11 |
+| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles (750 pops in 1,500 cycles), never more than 2 apart | `make test` | aa342ac |
+| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` | aa342ac |
+| enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` | aa342ac |
+| largest enqueue-to-dequeue latency over all top-level tests | printed | 40,523 cycles (large packets held back by SRPT in `pp3_srpt_same_queue_pops`) | `make test` | aa342ac |
+| every pop takes the minimum visible key | every pop | every pop checked, no error (111 tests passed) | `make test` | aa342ac |
+| SP priority inversions, 10 queues and 1,000 packets | 0 | 0 (883 of the 1,000 pops had another class visible) | `make test` | aa342ac |
+| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | aa342ac |
+| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | aa342ac |
+| RTL line and branch coverage | 90 % | 100 % of 1,540 lines and 766 branches after listed exclusions | `make coverage` | aa342ac |
+| the same with only the macro models left out | printed | 91.9 % of lines and 94.2 % of branches | `make coverage COV_EXCLUSIONS=files` | 16aef3d |
+| one-line mutants killed | 30, at most 2 waived | 37 killed and 2 waived (M05, M37) of the 39 rows run, 4 more rows lost their line, 13 min 27 s | `make mutants` | aa342ac |
+| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run of 20 min 15 s with `JOBS=8` under the make load limit, longest job 149 s | `make formal` | aa342ac |
+| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +262.3 ps with every module mapped alone, and -129.7 ps (missed) with every unit mapped as one module. Aim of about +280 ps missed | `make synth`, `make synth SYNTH_FLATTEN=units` | aa342ac |
+| cells and area, full size with ASAP7 macros | none | 459,855 cells, 604,863 um2, 1,946 macros | `make synth`, `make elab` | aa342ac |
+| synthesized netlist of the reduced-size build, hierarchy kept (109,297 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 16 min for the whole target from an empty build directory | `make gls` | aa342ac |
+| same build with every unit flattened (101,064 cells), same tests | pass | pass, 14 min for the whole target from an empty build directory | `make gls SYNTH_FLATTEN=units` | aa342ac |
+| both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` | aa342ac |
 
 ## Timing
 
@@ -116,20 +135,24 @@ with the make target that measured it and the commit of the run.
 it at the slow corner with ideal wires. `SYNTH_FLATTEN=units` maps every unit
 as one module, as the layout flow maps the unit it lays out, and the default
 maps every module alone. The worst path ending in each unit, at commit
-16aef3d, is listed below (slack in ps).
+aa342ac, is listed below (slack in ps).
 
-| Unit | Default | Units | Worst path ending in the unit |
+| Unit | Default | Units | Worst path ending in the unit (default mapping) |
 | --- | --- | --- | --- |
-| jf_tree | +99.6 | +105.7 | SP round high register of the rank window, refill clamp, level-2 node register |
-| jf_rank | +430.1 | +134.9 | window register pair, window sums, live count of the window |
+| jf_rank | +262.3 | -129.7 | window register pair, window sums, live count of the window |
+| jf_tree | +264.4 | +53.3 | index register of the popped entry in jf_aft, link forwarding compare, refill clamp, level-2 node register |
 | jf_deq | +867.9 | +768.5 | `mac_credit_count` input, grant register |
-| jf_regs | +992.5 | +1,018.4 | SP round high register, clamp outcome, clamp counter event |
-| jf_qm | +1,263.9 | +1,088.6 | root register, candidate select, next-word read enable |
-| jf_aft | +1,335.4 | +1,147.5 | root register, candidate select, dequeue state read |
-| jf_reclaim | +1,447.7 | +1,224.7 | queue manager register, held entry count |
+| jf_regs | +1,082.8 | +1,192.5 | index register of the popped entry in jf_aft, clamp outcome, clamp counter event |
+| jf_aft | +1,389.7 | +1,022.0 | payload macro read, dequeue replica write data |
+| jf_qm | +1,392.2 | +1,055.9 | dequeue queue address register, occupancy of the commit stage |
+| jf_reclaim | +1,447.7 | +1,373.3 | queue manager register, held entry count |
 | outputs | +1,463.6 | +1,525.3 | FIFO read pointer, `m_rsp_tdata` or `m_deq_tdata` |
 
-The tree document (Jarafuel-PIFO tree, section 3.3) describes the paths.
+In the units mapping the worst path of jf_rank runs from the high pair
+register of the window through the pick compare, the clamp of jf_aft and the
+entering rank back into the live count of the window, and the worst path of
+jf_tree starts at the same register. The tree document (Jarafuel-PIFO tree,
+section 3.3) describes the paths.
 
 ## Layout
 
@@ -148,23 +171,25 @@ clock and every endpoint constrained) and `report_check_types` at each
 corner. A figure that is missing or unreadable fails.
 
 The reduced-size layouts (`PNR_SIZE=small`) are listed below (slack in ps).
-The rows marked "current" passed this check on the current RTL of their
-unit. The rows marked "earlier check" passed an earlier and larger version
-of the check, which also traced every routed net for opens, and their
-unit's RTL is unchanged since. The jf_qm and jf_aft rows give the flow's
-estimate after global routing on the current RTL, because both runs were
-stopped in detailed routing to free the machine.
+The rows marked "current" passed this check. The jf_deq row of the full
+build passed an earlier and larger version of the check, which also traced
+every routed net for opens. The RTL of each unit at the commit of its layout
+equals the released RTL in function: the later changes only moved the RAM
+wrappers' one-hot muxes and the tree's SP mode copies into modules of their
+own and reordered the clamp's SP class tests, and each changed module was
+shown equal to the one before it by Yosys equivalence runs (verification
+document, section 13.4).
 
 | Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | jf_tree | small | 2aadb9f | 7,743 | +617.7 | +26.5 | +1,321.1 | +36.3 | 0 | pass, current |
 | jf_reclaim | small | 2aadb9f | 3,974 | +993.6 | +14.3 | +1,057.3 | +30.9 | 0 | pass, current |
 | jf_deq | small | 5f6fd30 | 3,889 | +891.0 | +9.1 | +1,470.5 | +51.4 | 0 | pass, current |
-| jf_regs | small | 70f693a | 9,962 | +1,541.7 | +15.3 | +1,761.3 | +27.3 | 0 | pass, earlier check |
-| jf_rank | small | 846547c | 20,104 | +415.8 | +38.4 | +848.6 | +30.4 | 0 | pass, earlier check |
+| jf_regs | small | 67c3739 | 9,962 | +1,541.7 | +15.3 | +1,761.3 | +27.3 | 0 | pass, current |
+| jf_rank | small | 67c3739 | 20,104 | +415.8 | +38.4 | +848.6 | +30.4 | 0 | pass, current |
+| jf_qm | small | 16aef3d | 30,667 | +607.8 | +53.4 | +1,034.3 | +21.4 | 0 | pass, current |
+| jf_aft | small | 2f41224 | 35,253 | -0.2 (global route) | - | - | - | - | not finished |
 | jf_deq | full | d4bda8b | 4,070 | +820.6 | +11.4 | +1,442.8 | +51.4 | 0 | pass, earlier check |
-| jf_qm | small | 16aef3d | 29,594 | +495.7 (global route) | - | - | - | - | not finished |
-| jf_aft | small | 7db2d41 | 23,436 | -6.7 (global route) | - | - | - | - | not finished, misses |
 
 At full size the units with macros were run as listed below (slack in ps at
 the WC corner from the flow's reports after detailed placement and after the
@@ -176,8 +201,9 @@ clock tree, `make pnr PNR_SIZE=full`). No run reached detailed routing.
 | jf_rank | 5f6fd30 | 128 | -322.8 | -59.7 | misses on the `tree_first_entry` input through the window update, stopped in global routing |
 | jf_regs | 5f6fd30 | 256 | -934.4 | -808.7 | misses on a counter read through the bank select of 64 macros, stopped in global routing |
 
-The RTL of each run is the current RTL of its unit. jf_aft (59,434 cells and
-480 macros in `make synth`), jf_qm and jf_tree are too large to lay out here
+The RTL of each run equals the released RTL of its unit in function. jf_aft
+(73,841 cells and 480 macros in `make synth` at commit aa342ac), jf_qm and
+jf_tree are too large to lay out here
 at full size and were not run. The read-ahead FIFOs and the packed arrays
 took jf_reclaim from -1,167.9 ps (commit 2dc7662, 384 macros) to +206.2 ps
 after placement. The verification document (Jarafuel-PIFO verification,
@@ -188,21 +214,25 @@ section 13) gives the details and the earlier runs.
 - The EDF deadline-miss rate on the fidelity workload is 9.8 % against 7.5 %
   for the ideal-EDF model, which replays the same arrivals through the same
   MAC model and credit rule, 2.3 points apart against a target of 0.5
-  (`fidelity_edf` in `make test` at commit 67c3739, run as a known failure).
+  (`fidelity_edf` in `make test` at commit aa342ac, run as a known failure).
   By model variants the gap comes from the 64 ns tick keys (0.7 points), the 9
   cycles from acceptance to visibility (0.9) and the order among equal keys
   (0.9), less 0.2 from the other rules, and the clamp is not reached. Over 20
-  generated workloads (`make fidelity-sweep` at commit 73503fb, not run on the current RTL) the gap moves
+  generated workloads (`make fidelity-sweep` at commit 73503fb, not run on the released RTL) the gap moves
   between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads 1.43 and 1.6,
   and the fidelity workload gives the largest. One packet is 0.1 point.
-- The clock is met before placement in both mappings, with +99.6 ps
-  (`make synth`) and +105.7 ps (`make synth SYNTH_FLATTEN=units`) at commit
-  16aef3d, short of the margin of about 280 ps, a tenth of the period, that
-  wires are expected to take. The worst paths run from the pair registers of
-  the rank window through the pick compare and the clamp of the refill key
-  into the level-2 node registers of the tree, and through the window sums
-  into the live count of the rank window. This is the second round of
-  timing work on these paths, and the aim is listed here as missed.
+- Before placement the clock is met with every module mapped alone, +262.3
+  ps (`make synth` at commit aa342ac), but missed by 129.7 ps with every unit
+  mapped as one module as the layout flow maps it (`make synth
+  SYNTH_FLATTEN=units`). The units mapping gave +105.7 ps at commit 16aef3d.
+  Its worst path now runs from the high pair register of the rank window
+  through the pick compare into the clamp of jf_aft, where the mapping chains
+  the outcome through a row of and-or gates, and back through the entering
+  rank into the live count of the window. Between the two runs the clamp's SP
+  class tests were reordered and the RAM wrappers' one-hot muxes moved into a
+  module, both equal in function to the RTL before them. The two were not timed apart.
+  The aim of a 280 ps margin, a tenth of the period, is missed in both
+  mappings. This is the third round of timing work on these paths.
 - At full size the units with macros do not meet the clock after placement
   (see Layout). jf_rank misses by 59.7 ps after the clock tree, on the path
   from the `tree_first_entry` input through the window update to an SP round
@@ -220,14 +250,17 @@ section 13) gives the details and the earlier runs.
   from the candidate select of the same cycle, and the walker still chases
   its list from one RAM's read data into another RAM's read address, which
   full-size placement of jf_qm and jf_aft would judge.
-- The reduced-size layouts of jf_qm and jf_aft on the current RTL were
-  stopped in detailed routing, so neither has passed the sign-off on it. The
-  flow estimated +495.7 ps for jf_qm and -6.7 ps for jf_aft after global
-  routing. The jf_aft miss is on the path from the `qm_la_next` input
-  through the refill clamp to the `tree_op_entry` output, which crosses the
-  unit between the two 30 % port budgets (its earlier layout at commit
-  c78aa9b passed with +6.3 ps on a like path). The jf_regs and jf_rank
-  layouts of the reduced size passed the earlier version of the check only.
+- The reduced-size layout of jf_aft on the released RTL (commit 2f41224,
+  35,253 cells) did not finish detailed routing in the time available, so
+  jf_aft has not passed the sign-off on it. The flow estimated +0.5 ps after
+  the clock tree and -0.2 ps after global routing, on the path from the push
+  FIFO's read pointer through the push clamp to the `aft_enter_wkey` output.
+  The two runs before it missed after global routing on the path from the
+  `qm_la_next` input through the refill clamp to an output, between the two
+  30 % port budgets (-6.7 ps at commit 7db2d41 and -30.8 ps at commit
+  790e11f). This is the third attempt, and the miss is listed here with its
+  best figure. Registering the head of the push FIFO and forming the clamp
+  outcome for the rank engine from fewer levels are the changes left.
 - The sign-off check reads the stock flow's reports and runs its stock
   commands only. It no longer traces routed nets for opens, compares the DRC
   report with the router's markers or checks parasitic annotation, as an
@@ -236,9 +269,8 @@ section 13) gives the details and the earlier runs.
   edges of its tile windows (verification document, section 13).
 - Gate-level simulation covers the reduced-size build mapped with hierarchy
   kept (`make gls`) and with every unit flattened as the layout flow maps it
-  (`make gls SYNTH_FLATTEN=units`), at zero delay. The hierarchy-kept netlist passed
-  again on the current RTL at commit 7db2d41, the flattened one at commit
-  7bed2eb only. The placed and routed netlists of `make pnr`, with their buffers
+  (`make gls SYNTH_FLATTEN=units`), at zero delay, both run at commit
+  aa342ac. The placed and routed netlists of `make pnr`, with their buffers
   and clock tree, have not been simulated, and only two top-level tests run.
   On either netlist only the register port checker (`jf_regs_chk`) and the
   two monitors (`jf_tree_mon`, `jf_qm_mon`) bind, because they read unit
@@ -263,8 +295,7 @@ section 13) gives the details and the earlier runs.
   small tree's flip-flop levels hold 6 entries and the pattern was not
   reached in 25 configurations. The full build requires both.
 - The flip-flop FIFO `jf_fifo` under `rtl/lib` carries no mutant row,
-  because neither RAM test builds it. `make mutants` has not been run on the
-  whole table of 43 rows since rows M36 to M43 were drawn.
+  because neither RAM test builds it.
 - Mutants M05 (the turn bit between register operations and rechecks) and
   M37 (the last prefetch slot of the free list, loaded from beyond the array
   only while it is not counted) are waived as equivalent, which uses both
