@@ -1,0 +1,447 @@
+==========================================
+Jarafuel-PIEO shaper microarchitecture
+==========================================
+
+1 Units
+=======
+
+The shaper is built from the seven units below. ``jf_shp_top`` holds their
+instances and the wiring only. Every unit has its own ``clk`` and ``rst_n``,
+takes the sizes from ``jf_shp_params.vh`` and the field layouts from
+``jf_shp_defs.vh``, and shares ``rtl/lib`` (RAM wrappers, ``jf_fifo``,
+``jf_or_mux``) with the main block. The small build defines
+``JF_SHP_CFG_SMALL`` and changes only the sizes.
+
+========= ============== ========================================================
+Unit      Module         Content
+========= ============== ========================================================
+qm        jf_shp_qm      enqueue pipeline for beats, pops and per-queue register
+                         operations, queue state and configuration, descriptor
+                         store (payload, next and previous words), free list,
+                         response FIFO
+pace      jf_shp_pace    pacing table (gap, tau, TAT), length x gap multiply,
+                         eligibility times, TAT scrub
+sched     jf_shp_sched   head-arrival and reinsert FIFOs, generation copy,
+                         op arbitration, SCRUB timer, FIFO credits
+pieo      jf_shp_pieo    pointer array, sublist RAM, free row pool, op pipeline
+deq       jf_shp_deq     output FIFO and dequeue stream
+flush     jf_shp_flush   flush table, pass tracking, two-ended walker
+regs      jf_shp_regs    AXI4-Lite slave, global registers and counters,
+                         per-queue counters, initialization status
+========= ============== ========================================================
+
+A descriptor takes the path below. A beat commits in the queue manager. If it
+opens its queue, the pacing engine gives the head arrival an eligibility time
+and the scheduler queues it as an INSERT. An EXTRACT of the list returns the
+entry of a queue, whose pop in the queue manager reads the head's payload and
+next word, sends the beat to the output FIFO and passes the send to the pacing
+engine, which updates the TAT and, when the queue still holds descriptors,
+makes the reinsert.
+
+2 Enqueue pipeline (jf_shp_qm)
+==============================
+
+One pipeline serves beats, pops and per-queue register operations, one slot
+per cycle. The slot kind of each cycle is fixed one cycle ahead in a register,
+so ``s_enq_tready`` is low in every cycle whose slot belongs to a pop, a
+register operation or a flush recheck. The stages are listed below.
+
+===== ====================================================================
+Stage Work
+===== ====================================================================
+E0    input register of the slot (beat captured at the end of its accept
+      cycle, or the EXTRACT result of the list, or a register operation),
+      read addresses of queue state, queue configuration, and for a pop the
+      payload and next word of the entry's index
+E1    read data, forwarding of the E2 writes of the two slots before,
+      reserved-bit and range checks, occupancy, flush-table compare
+E2    commit: status, allocation, payload, next and previous word writes,
+      queue state write, free-list push of a popped index, response FIFO
+      write, outputs to pace, deq, sched, flush and regs, all registered
+===== ====================================================================
+
+A beat accepted in cycle *a* is in E0 in *a* + 1 and commits in *a* + 3. The
+queue state holds head, tail, count and generation, and the configuration
+holds enable, enable pending and cap. A beat that finds its queue empty is a
+head arrival: it sets head and tail and goes to the pacing engine. Any other
+accepted beat writes the next word of the tail (its own index and rank) and
+its own previous word (the old tail).
+
+A pop enters E0 from the registers of the list's EXTRACT result in cycle
+*s* + 4, so its payload and next-word reads have a register address. In E2 it
+compares the entry's generation with the queue's, and a stale pop stops
+there. Otherwise it decrements the count, moves the head to the next index,
+pushes the popped index on the free list, writes the beat to the output FIFO
+of jf_shp_deq and passes the send (queue, length, decision time, and when the
+count stays above zero the next rank and index) to the pacing engine. The list
+warns the queue manager two cycles ahead (``pieo_pop_warn``), which keeps the
+E0 slot of cycle *s* + 4 free of beats.
+
+A disable commits in E2 like a beat: it increments the generation, clears the
+count and passes the head, tail, count and old generation to the flush unit.
+A disable finding the flush table full, counting a disable in E2, returns
+HELD and the register unit retries it. An enable of a flushing queue sets
+enable pending, and the flush unit's recheck slot, sent when the flush ends,
+turns it into an enable.
+
+Allocation draws from a never-used counter until all 16,384 entries have been
+used once, then from the free-list RAM through a prefetch register. The free
+list takes the pop's push in E2 and the walker's returns in the other cycles
+(section 6).
+
+3 Pacing engine (jf_shp_pace)
+=============================
+
+The pacing word of a queue holds gap, tau, TAT and TAT valid. Every request
+passes one in-order pipeline: head arrivals and sends from the queue manager,
+gap and tau accesses from the register unit, and the TAT scrub, which takes
+the cycles that carry no other request.
+
+===== ====================================================================
+Stage Work
+===== ====================================================================
+P0    read address of the pacing word
+P1    read data, TAT forwarding from P2 and P3 of the same queue, first
+      half of the 14 x 24-bit multiply
+P2    second half of the multiply, TAT base for a send
+P3    new TAT, eligibility time, pacing-word write, output to the
+      scheduler (registered)
+===== ====================================================================
+
+A send whose queue keeps descriptors and every head arrival leave P3 as an
+INSERT request with the eligibility time of the interface specification
+(Jarafuel-PIEO shaper interface specification, section 5.3). The scrub
+reads one queue per idle cycle and clears the valid bit of a TAT lagging the
+time by 2^29 ns or more. Its write is dropped when a request of the same queue
+has entered the pipeline behind it.
+
+4 Scheduler (jf_shp_sched)
+==========================
+
+The scheduler queues head arrivals (32 entries) and reinserts (8 entries) and
+issues one op to the list whenever ``pieo_op_ready`` allows, from a registered
+op bus. The choice is made in this order.
+
+1. SCRUB when the 256-cycle timer has expired since the last SCRUB.
+2. INSERT or EXTRACT, alternating while both wait. INSERTs alternate between
+   the two FIFOs while both hold entries.
+3. An EXTRACT waits while CONTROL.PAUSE is set, while the output FIFO or the
+   reinsert FIFO has no credit, and while the list reports no eligible entry
+   and no INSERT was issued in the last 4 cycles. The last rule lets an
+   EXTRACT follow a lone INSERT directly. An EXTRACT that then finds nothing
+   returns an empty result.
+
+Every EXTRACT takes one output credit and one reinsert credit. The output
+credit returns when the beat leaves ``m_deq``, or at once for an empty or
+stale result. The reinsert credit returns when the reinsert leaves its FIFO,
+or at once when the pop was stale or emptied the queue. An INSERT whose queue
+and generation match a flush slot in use, or whose generation differs from the
+scheduler's generation copy of its queue, is dropped as it issues and counted
+in CNT_STALE. The copy is a 4,096 x 2-bit RAM written by every disable and
+read one cycle ahead for the head of each FIFO.
+
+``sched_ha_room`` is registered and high while the head-arrival FIFO has at
+least 12 free entries, which covers every beat between the ready register
+and the FIFO write.
+
+5 PIEO list (jf_shp_pieo)
+=========================
+
+5.1 Organization
+----------------
+
+The list holds up to 4,096 entries of 76 bits: queue, generation, rank,
+eligibility time and the index of the queue's head descriptor. Entries are
+kept in sublists of up to 64 entries, one per row of a 128-row RAM, sorted by
+rank with ties in insertion order, and the sublists are ordered so that the
+whole list is sorted. The pointer array, in flip-flops, holds for each
+position in use the row number, the count, the smallest rank, the smallest
+eligibility time and a pending flag with the eligible-left bit of the last op
+on the row. Rows not in use are marked in a 128-bit pool register.
+
+Every two adjacent sublists together hold more than 64 entries. 4,096 entries
+therefore never need more than 127 rows, and an INSERT always finds a free
+row when it needs one.
+
+5.2 Operations
+--------------
+
+The three operations are listed below. *t* is the op's decision time,
+``time_ns[31:0]`` of the cycle before its select.
+
+======== =====================================================================
+Op       Effect
+======== =====================================================================
+INSERT   target is the last sublist whose smallest rank is at most the new
+         rank (the first if none, a new row if the list is empty). The entry
+         goes after every entry of equal or smaller rank. A full target
+         passes its last entry to the front of the next sublist when that one
+         holds fewer than 64, and otherwise to a new row placed after the
+         target.
+EXTRACT  the first sublist that is eligible; in it the first entry whose
+         eligibility time is not after *t*, which is removed and returned. An
+         empty result when no sublist is eligible.
+SCRUB    the next row in row-number order, if in use: removes the first
+         entry that matches a flush slot in use.
+======== =====================================================================
+
+An EXTRACT or SCRUB that removes an entry merges its sublist with a neighbour
+when the two then hold 64 entries or fewer. Before the removal every pair
+held 65 or more, so only a pair that held exactly 65 can merge, and the
+neighbour is chosen at the select from the counts (the next sublist first).
+A sublist left empty is dropped. The merged row keeps the row of the earlier
+sublist, and the other row returns to the pool.
+
+Every row that an op writes gets two actions. An eligibility time lagging *t*
+by 2^29 ns or more is set to *t* - 2^29, and every entry matching a flush
+slot in use sets that slot's seen flag in the op's event, except the entry
+that a SCRUB removes. INSERT and EXTRACT remove no flushed entry.
+
+5.3 Op pipeline
+---------------
+
+An op is selected in S0 and the next op can be selected 4 cycles later. The
+interval is the recurrence through the pointer array: the select of an op
+needs the counts and smallest ranks that the op before it changes in S3.
+The stages are listed below.
+
+===== =======================================================================
+Stage Work
+===== =======================================================================
+S0    select on the pointer array: target position (thermometer of smallest
+      ranks for INSERT, first eligible position for EXTRACT, row match for
+      SCRUB), its row, registered with the counts of the target and both
+      neighbours
+S1    row A (target) read, neighbour choice and row B address, new row from
+      the pool
+S2    row B read, row A data with per-entry rank compare, eligibility
+      compare, lag compare and flush match, registered as vectors
+S3    positions (insert, first eligible, first flush match), new counts,
+      smallest ranks and eligible-left bits, pointer-array update (shift for
+      a new or merged row), the extracted entry; row B data registered
+S4    write data of rows A and B (insert, removal, pass-on, merge concat),
+      time clamp, EXTRACT result and op event on the output registers
+S5    row A write, smallest eligibility time of both rows, first half
+S6    row B write, second half, pointer-array update of both times
+===== =======================================================================
+
+The next op reads in its S1 and S2 the rows that this op writes in S5 and
+S6, so the row read data passes a bypass from the write registers of the op
+before. The smallest eligibility time of a 64-entry row is a six-level tree
+of modular compares and takes S5 and S6. Until it lands, the pointer array
+counts the row as eligible only when the op's eligible-left bit is set, so
+the op selected 4 cycles later never passes over an entry that was eligible
+at this op's decision time. An EXTRACT in S0 of cycle *s* therefore sees
+every entry eligible at *t* of an op selected in *s* - 6 or later, which gives
+the lag of 7 cycles of the interface specification.
+
+A SCRUB is issued every 256 cycles and steps the row number, so a pass over
+all 128 rows takes 32,768 cycles. The SCRUB of row 0 starts a pass, and the
+SCRUB of row 127 ends it, both reported in the op event.
+
+6 Flush (jf_shp_flush)
+======================
+
+The flush table has 8 slots of queue, old generation, walk state and pass
+state. A disable from the queue manager fills a free slot. The slot's
+queue is flushing until its walk is done and a full SCRUB pass, started after
+the slot was filled, has ended without setting the slot's seen flag. The
+slot then sends the recheck to the queue manager and frees when the queue
+manager takes it. The table is exported from registers to the list, the
+scheduler and the queue manager.
+
+The walker returns the descriptors of one slot at a time to the free list
+from both ends of the list: forward through the next words from the head,
+and backward through the previous words from the tail. Each chain has a
+two-cycle loop with a registered address and registered data, and the two
+chains alternate, so the walk returns one entry per cycle. The walker reads
+only in cycles granted by the queue manager (``qm_walk_grant``), which are
+the cycles without a pop in E0, and its return lands two cycles after the
+read, in a cycle without a pop push. A walk therefore returns at least three
+entries every four cycles.
+
+7 Inter-unit signals
+====================
+
+Signals are named after the unit that drives them. Every output below is
+driven from a register unless the table says otherwise. A valid signal is a
+one-cycle strobe unless a ready is listed.
+
+7.1 Queue manager outputs
+-------------------------
+
+=================== ========== ======================================================
+Signal              Width      Content
+=================== ========== ======================================================
+qm_pace_valid       1          head arrival or send, from E2
+qm_pace_kind        1          JF_SHP_PACE_HEAD or JF_SHP_PACE_SEND
+qm_pace_queue       QUEUE_AW   queue
+qm_pace_gen         2          current generation of the queue
+qm_pace_rank        16         head arrival: its rank; send: rank of the next head
+qm_pace_index       INDEX_W    head arrival: its index; send: index of the next head
+qm_pace_length      14         send: length sent
+qm_pace_time        32         send: decision time
+qm_pace_reinsert    1          send: the queue still holds descriptors
+qm_deq_valid        1          beat for the output FIFO
+qm_deq_data         64         dequeue beat
+qm_deq_time         32         decision time
+qm_pop_done         1          a pop committed (stale or not)
+qm_pop_stale        1          with qm_pop_done: the pop was stale
+qm_pop_reinsert     1          with qm_pop_done: a reinsert follows
+qm_dis_valid        1          disable committed
+qm_dis_queue        QUEUE_AW   its queue
+qm_dis_gen          2          old generation
+qm_dis_head         INDEX_W    head of the discarded list
+qm_dis_tail         INDEX_W    tail of the discarded list
+qm_dis_count        DCOUNT_W   descriptors discarded, 0 for an empty queue
+qm_end_ready        1          recheck taken, combinational from registers
+qm_walk_grant       1          walker may read in this cycle
+qm_walk_next        INDEX_W    next index, cycle after a granted forward read
+qm_walk_prev        INDEX_W    previous index, cycle after a granted backward read
+qm_qop_done         1          register operation done
+qm_qop_status       2          JF_SHP_QOP_OK, HELD or PEND
+qm_qop_rdata        32         read data
+qm_rsp_event        1          a response was decided
+qm_rsp_status       3          its status
+qm_rsp_queue        14         its queue field
+qm_sent_valid       1          a descriptor was sent
+qm_sent_queue       QUEUE_AW   its queue
+qm_stale_valid      1          a stale pop
+qm_free_count       DCOUNT_W   free store entries
+qm_init_done        1          queue tables swept
+=================== ========== ======================================================
+
+7.2 Pacing engine, scheduler and list outputs
+---------------------------------------------
+
+=================== ========== ======================================================
+Signal              Width      Content
+=================== ========== ======================================================
+pace_ins_valid      1          INSERT request, from P3
+pace_ins_kind       1          JF_SHP_INS_HEAD or JF_SHP_INS_REINSERT
+pace_ins_entry      ENT_W      list entry
+pace_pcfg_done      1          gap or tau access done
+pace_pcfg_rdata     32         read data
+pace_init_done      1          pacing table swept
+sched_op_valid      1          op on the bus, held until pieo_op_ready
+sched_op_kind       2          JF_SHP_OP_INSERT, EXTRACT or SCRUB
+sched_op_entry      ENT_W      INSERT entry
+sched_ha_room       1          s_enq_tready may be high
+sched_stale_valid   1          an INSERT was dropped as stale
+sched_init_done     1          generation copy swept
+pieo_op_ready       1          an op on the bus is taken in this cycle (S0)
+pieo_any_elig       1          some sublist counts as eligible
+pieo_pop_warn       1          an EXTRACT is in S2
+pieo_ext_valid      1          EXTRACT result, in S4
+pieo_ext_found      1          with pieo_ext_valid: an entry was taken
+pieo_ext_entry      ENT_W      the entry
+pieo_ext_time       32         its decision time
+pieo_ev_valid       1          op event, in S4
+pieo_ev_seen        8          flush slots matched in the rows written
+pieo_ev_pass_start  1          the op was the SCRUB of row 0
+pieo_ev_pass_end    1          the op was the SCRUB of the last row
+pieo_ev_removed     1          the SCRUB removed an entry
+pieo_count          QCOUNT_W   entries in the list
+deq_credit          1          a beat left m_deq
+=================== ========== ======================================================
+
+7.3 Flush and register outputs
+------------------------------
+
+=================== ============= ===================================================
+Signal              Width         Content
+=================== ============= ===================================================
+flush_slot_valid    8             slot in use
+flush_slot_queue    8 x QUEUE_AW  queue of each slot
+flush_slot_gen      8 x 2         old generation of each slot
+flush_free_slots    4             free slots
+flush_end_valid     1             recheck for flush_end_queue, held until qm_end_ready
+flush_end_queue     QUEUE_AW      queue whose flush ended
+flush_walk_valid    1             read request in a granted cycle
+flush_walk_back     1             the read is of the previous words
+flush_walk_index    INDEX_W       read address
+flush_free_valid    1             return of flush_free_index to the free list
+flush_free_index    INDEX_W       returned index
+regs_init_done      1             every unit swept, ports may open
+regs_qop_valid      1             per-queue operation for qm, held until qm_qop_done
+regs_qop_write      1             write
+regs_qop_field      2             JF_SHP_QF_CTRL, CAP or DEPTH
+regs_qop_queue      QUEUE_AW      queue
+regs_qop_data       32            write data
+regs_pcfg_valid     1             gap or tau access, held until pace_pcfg_done
+regs_pcfg_write     1             write
+regs_pcfg_field     1             JF_SHP_PF_GAP or TAU
+regs_pcfg_queue     QUEUE_AW      queue
+regs_pcfg_data      24            write data
+regs_pause          1             CONTROL.PAUSE
+regs_queue_count    13            QUEUE_COUNT
+=================== ============= ===================================================
+
+8 Cycle budgets
+===============
+
+The lone-queue loop and the idle latency of the interface specification
+(section 6.4) rest on the budgets below, counted from the S0 of an EXTRACT in
+cycle *s*, and from a beat accepted in cycle *a*.
+
+============================================== =========================
+Step                                           Cycle
+============================================== =========================
+EXTRACT result in the list's output registers  *s* + 4 (S4)
+pop in E0, commit in E2                        *s* + 4, *s* + 6
+reinsert out of P3                             *s* + 10
+reinsert op on the bus                         *s* + 11
+INSERT in S0, pointer array updated            *s* + 12, *s* + 15
+next EXTRACT of the queue in S0                *s* + 16
+beat committed (head arrival)                  *a* + 3
+head arrival out of P3, op on the bus          *a* + 7, *a* + 8
+INSERT in S0, EXTRACT in S0                    *a* + 9, *a* + 13
+pop commit, beat on m_deq                      *a* + 19, *a* + 20
+============================================== =========================
+
+9 Storage
+=========
+
+The arrays are listed below with the ASAP7 macros that the RAM wrapper's
+tiling gives in the shipped build.
+
+================================ ============= ==============================
+Array                            Entries x bits Kind
+================================ ============= ==============================
+sublist rows (pieo)              128 x 4,864   1R1W, 76 macros of 128 x 64
+payload (qm)                     16,384 x 30   1R1W
+next words (qm)                  16,384 x 30   1R1W
+previous words (qm)              16,384 x 14   1R1W, walker only
+free list (qm)                   16,384 x 14   1R1W
+queue state (qm)                 4,096 x 45    1R1W
+queue configuration (qm)         4,096 x 17    1R1W
+pacing words (pace)              4,096 x 93    1R1W
+generation copy (sched)          4,096 x 2     1R1W
+sent and dropped counters (regs) 2 x 4,096 x 32 1R1W
+pointer array (pieo)             128 x 64      flip-flops
+================================ ============= ==============================
+
+10 Changes from the plan
+========================
+
+The plan of the shaper was changed in the points below, each for the reason
+given.
+
+* The list entry carries the index of the queue's head descriptor (76 bits
+  instead of 62). The pop then reads the payload and next word at a register
+  address without a head-table read first, which keeps a RAM chase off the pop
+  path and the lone-queue loop within 16 cycles.
+* Pops and per-queue register operations take slots of the enqueue pipeline.
+  One pipeline orders beats, pops and disables exactly without replica
+  tables. The enqueue stream takes one beat per cycle except in those slots.
+* Only SCRUB removes flushed entries. An EXTRACT that also removed a flushed
+  entry could leave two adjacent sublists at 64 entries (design review
+  finding S9), and one data-dependent removal per row keeps the op loop short.
+  A flush still ends after its walk and at most two SCRUB passes.
+* The neighbour row is read one cycle after the target row through the same
+  port, so the rows need no second copy.
+* The walker runs from both ends of the list through next and previous
+  words, so a registered chase still returns one entry per cycle.
+* The head payload is read in the queue manager's pop slot, which owns the
+  store, so no RAM port crosses units. The dequeue unit keeps the output FIFO
+  and the stream.
