@@ -451,7 +451,7 @@ module jf_shp_pace (
         write_p3 = cfg_write_p3;
       end
       REQ_SCRUB: begin
-        new_word_p3[JF_SHP_PW_VALID] = 1'b0;
+        new_word_p3[JF_SHP_PW_VALID] = tat_valid_p3 && !stale_tat_p3;
         write_p3                     = stale_tat_p3;
       end
       default: begin
