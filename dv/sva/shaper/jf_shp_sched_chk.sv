@@ -1,0 +1,223 @@
+// ============================================================================
+// jf_shp_sched_chk.sv : INSERT queues, op bus, credits and SCRUB timing
+// ============================================================================
+
+module jf_shp_sched_chk (
+    clk,
+    rst_n,
+    init_done_q,
+    regs_pause,
+    pace_ins_valid,
+    pieo_op_ready,
+    sched_op_valid,
+    sched_op_kind,
+    sched_op_entry,
+    sched_ha_room,
+    ha_fifo_write,
+    ha_fifo_read,
+    ha_fifo_empty,
+    ha_fifo_level,
+    ha_head_valid_q,
+    ri_fifo_write,
+    ri_fifo_read,
+    ri_fifo_empty,
+    ri_fifo_level_unused,
+    ri_head_valid_q,
+    out_credit_q,
+    ri_credit_q,
+    load_extract,
+    drop_insert
+);
+
+  `include "jf_shp_params.vh"
+  `include "jf_shp_defs.vh"
+
+  // verilog_format: off
+  localparam integer HA_AW      = JF_SHP_HA_FIFO_AW;
+  localparam integer RI_AW      = JF_SHP_RI_FIFO_AW;
+  localparam integer COUNT_W    = 32;
+  localparam integer BUS_WAIT   = JF_SHP_OP_INTERVAL;
+  localparam integer SCRUB_LATE = 2 * JF_SHP_OP_INTERVAL;
+  localparam integer ROOM_LEVEL = JF_SHP_HA_FIFO_DEPTH - JF_SHP_HA_FIFO_FREE;
+
+  input logic                            clk;
+  input logic                            rst_n;
+  input logic                            init_done_q;
+  input logic                            regs_pause;
+  input logic                            pace_ins_valid;
+  input logic                            pieo_op_ready;
+  input logic                            sched_op_valid;
+  input logic [JF_SHP_OP_W-1:0]          sched_op_kind;
+  input logic [JF_SHP_ENT_W-1:0]         sched_op_entry;
+  input logic                            sched_ha_room;
+  input logic                            ha_fifo_write;
+  input logic                            ha_fifo_read;
+  input logic                            ha_fifo_empty;
+  input logic [HA_AW:0]                  ha_fifo_level;
+  input logic                            ha_head_valid_q;
+  input logic                            ri_fifo_write;
+  input logic                            ri_fifo_read;
+  input logic                            ri_fifo_empty;
+  input logic [RI_AW:0]                  ri_fifo_level_unused;
+  input logic                            ri_head_valid_q;
+  input logic [JF_SHP_DEQ_FIFO_AW:0]     out_credit_q;
+  input logic [JF_SHP_RI_FIFO_AW:0]      ri_credit_q;
+  input logic                            load_extract;
+  input logic                            drop_insert;
+  // verilog_format: on
+
+  wire op_taken = sched_op_valid && pieo_op_ready;
+  wire insert_taken = op_taken && sched_op_kind == JF_SHP_OP_INSERT;
+  wire scrub_taken = op_taken && sched_op_kind == JF_SHP_OP_SCRUB;
+
+  // ==========================================================================
+  // INSERT queues
+  // ==========================================================================
+
+  a_ha_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ha_fifo_write && ha_fifo_level == (HA_AW + 1)'(JF_SHP_HA_FIFO_DEPTH) |-> ha_fifo_read);
+
+  a_ha_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ha_fifo_read |-> !ha_fifo_empty);
+
+  a_ri_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ri_fifo_write && ri_fifo_level_unused == (RI_AW + 1)'(JF_SHP_RI_FIFO_DEPTH) |-> ri_fifo_read);
+
+  a_ri_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ri_fifo_read |-> !ri_fifo_empty);
+
+  a_ha_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_ha_room |-> 32'(ha_fifo_level) + 32'(ha_head_valid_q) <= ROOM_LEVEL);
+
+  // Every INSERT request that entered is on the bus, dropped, or still held
+  logic [COUNT_W-1:0] ins_in;
+  logic [COUNT_W-1:0] ins_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ins_in  <= '0;
+      ins_out <= '0;
+    end else begin
+      ins_in  <= ins_in + COUNT_W'(pace_ins_valid);
+      ins_out <= ins_out + COUNT_W'(insert_taken) + COUNT_W'(drop_insert);
+    end
+  end
+
+  wire [COUNT_W-1:0] ins_held = COUNT_W'(ha_fifo_level) + COUNT_W'(ri_fifo_level_unused) +
+      COUNT_W'(ha_head_valid_q) + COUNT_W'(ri_head_valid_q) +
+      COUNT_W'(sched_op_valid && sched_op_kind == JF_SHP_OP_INSERT);
+
+  a_insert_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_in - ins_out == ins_held);
+
+  // ==========================================================================
+  // Op bus
+  // ==========================================================================
+
+  a_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_op_valid && !pieo_op_ready |=>
+      sched_op_valid && $stable(
+      sched_op_kind
+  ) && $stable(
+      sched_op_entry
+  ));
+
+  a_op_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_op_valid |-> sched_op_kind != JF_SHP_OP_NONE);
+
+  a_no_op_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done_q |-> !sched_op_valid);
+
+  a_extract_not_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) load_extract |-> !regs_pause);
+
+  // ==========================================================================
+  // Credits
+  // ==========================================================================
+
+  a_out_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(out_credit_q) <= JF_SHP_DEQ_FIFO_DEPTH);
+
+  a_ri_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ri_credit_q) <= JF_SHP_RI_FIFO_DEPTH);
+
+  a_extract_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_extract |-> out_credit_q != '0 && ri_credit_q != '0);
+
+  // ==========================================================================
+  // SCRUB period
+  // ==========================================================================
+
+  logic [15:0] since_scrub;
+  logic [ 3:0] bus_wait;
+  logic        bus_stalled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_scrub <= '0;
+      bus_wait    <= '0;
+      bus_stalled <= 1'b0;
+    end else begin
+      if (!init_done_q) begin
+        since_scrub <= '0;
+      end else if (scrub_taken) begin
+        since_scrub <= 16'd1;
+      end else if (since_scrub != '1) begin
+        since_scrub <= since_scrub + 16'd1;
+      end
+      if (!sched_op_valid || op_taken) begin
+        bus_wait <= '0;
+      end else if (bus_wait != '1) begin
+        bus_wait <= bus_wait + 4'd1;
+      end
+      if (scrub_taken) begin
+        bus_stalled <= 1'b0;
+      end else if (32'(bus_wait) >= BUS_WAIT) begin
+        bus_stalled <= 1'b1;
+      end
+    end
+  end
+
+  a_scrub_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_taken |-> 32'(since_scrub) >= JF_SHP_SCRUB_PERIOD);
+
+  // Late only if the list left an op waiting on the bus
+  a_scrub_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(since_scrub) <= JF_SHP_SCRUB_PERIOD + SCRUB_LATE || bus_stalled);
+
+endmodule
+
+bind jf_shp_sched jf_shp_sched_chk u_sched_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .init_done_q         (init_done_q),
+    .regs_pause          (regs_pause),
+    .pace_ins_valid      (pace_ins_valid),
+    .pieo_op_ready       (pieo_op_ready),
+    .sched_op_valid      (sched_op_valid),
+    .sched_op_kind       (sched_op_kind),
+    .sched_op_entry      (sched_op_entry),
+    .sched_ha_room       (sched_ha_room),
+    .ha_fifo_write       (ha_fifo_write),
+    .ha_fifo_read        (ha_fifo_read),
+    .ha_fifo_empty       (ha_fifo_empty),
+    .ha_fifo_level       (ha_fifo_level),
+    .ha_head_valid_q     (ha_head_valid_q),
+    .ri_fifo_write       (ri_fifo_write),
+    .ri_fifo_read        (ri_fifo_read),
+    .ri_fifo_empty       (ri_fifo_empty),
+    .ri_fifo_level_unused(ri_fifo_level_unused),
+    .ri_head_valid_q     (ri_head_valid_q),
+    .out_credit_q        (out_credit_q),
+    .ri_credit_q         (ri_credit_q),
+    .load_extract        (load_extract),
+    .drop_insert         (drop_insert)
+);
