@@ -40,7 +40,9 @@ module jf_shp_qm_store (
   localparam integer PF_CW    = 2;
 
   localparam [CW-1:0]    DESCS    = JF_SHP_DESCS[CW-1:0];
-  localparam [PF_CW-1:0] PF_DEPTH = 2'd2;
+  localparam integer PF_DEPTH = 3;
+
+  localparam [PF_CW-1:0] PF_ROOM  = 2'd2;
   // verilog_format: on
 
   // verilog_format: off
@@ -136,8 +138,7 @@ module jf_shp_qm_store (
   reg  [   CW-1:0] list_count;
   reg              list_rd_pending;
   wire [   IW-1:0] list_rd_data;
-  reg  [   IW-1:0] pf_first;
-  reg  [   IW-1:0] pf_second;
+  reg  [   IW-1:0] pf_index                   [0:PF_DEPTH-1];
   reg  [PF_CW-1:0] pf_count;
   reg  [   CW-1:0] free_total;
 
@@ -145,15 +146,18 @@ module jf_shp_qm_store (
   wire             used_once = never_used[IW];
 
   assign alloc_avail = !used_once || (pf_count != {PF_CW{1'b0}});
-  assign alloc_index = used_once ? pf_first : never_used[IW-1:0];
+  assign alloc_index = used_once ? pf_index[0] : never_used[IW-1:0];
 
   wire take_new = alloc_take && !used_once;
   wire take_pf = alloc_take && used_once;
 
-  // Prefetch room counts the read whose data lands in this cycle
+  // The read is issued without looking at this cycle's allocation, which
+  // keeps the commit status off the RAM enable. A third prefetch entry covers
+  // the read that this leaves in flight.
   wire [PF_CW-1:0] pf_keep = pf_count - {{(PF_CW - 1) {1'b0}}, take_pf};
   wire [PF_CW-1:0] pf_fill = pf_keep + {{(PF_CW - 1) {1'b0}}, list_rd_pending};
-  wire list_rd = (list_count != {CW{1'b0}}) && (pf_fill < PF_DEPTH);
+  wire list_rd = (list_count != {CW{1'b0}}) &&
+      (pf_count + {{(PF_CW - 1) {1'b0}}, list_rd_pending} <= PF_ROOM);
 
   jf_ram_1r1w #(
       .DEPTH (JF_SHP_DESCS),
@@ -188,31 +192,35 @@ module jf_shp_qm_store (
     end
   end
 
-  // Prefetch
-  reg [IW-1:0] pf_first_next;
-  reg [IW-1:0] pf_second_next;
+  // Prefetch, head at entry 0
+  reg     [IW-1:0] pf_next   [0:PF_DEPTH-1];
+  integer          entry;
+  integer          entry_reg;
 
   always @* begin
-    pf_first_next  = take_pf ? pf_second : pf_first;
-    pf_second_next = pf_second;
-    if (list_rd_pending) begin
-      if (pf_keep == {PF_CW{1'b0}}) begin
-        pf_first_next = list_rd_data;
+    for (entry = 0; entry < PF_DEPTH; entry = entry + 1) begin
+      if (take_pf && (entry < PF_DEPTH - 1)) begin
+        pf_next[entry] = pf_index[entry+1];
       end else begin
-        pf_second_next = list_rd_data;
+        pf_next[entry] = pf_index[entry];
+      end
+      if (list_rd_pending && (pf_keep == entry[PF_CW-1:0])) begin
+        pf_next[entry] = list_rd_data;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pf_first  <= {IW{1'b0}};
-      pf_second <= {IW{1'b0}};
-      pf_count  <= {PF_CW{1'b0}};
+      pf_count <= {PF_CW{1'b0}};
+      for (entry_reg = 0; entry_reg < PF_DEPTH; entry_reg = entry_reg + 1) begin
+        pf_index[entry_reg] <= {IW{1'b0}};
+      end
     end else begin
-      pf_first  <= pf_first_next;
-      pf_second <= pf_second_next;
-      pf_count  <= pf_fill;
+      pf_count <= pf_fill;
+      for (entry_reg = 0; entry_reg < PF_DEPTH; entry_reg = entry_reg + 1) begin
+        pf_index[entry_reg] <= pf_next[entry_reg];
+      end
     end
   end
 
