@@ -19,6 +19,7 @@ module jf_shp_qm_chk (
     qm_qop_rdata,
     pieo_pop_warn,
     pieo_ext_valid,
+    pieo_ext_found,
     flush_end_valid,
     flush_end_queue,
     qm_end_ready,
@@ -91,6 +92,7 @@ module jf_shp_qm_chk (
   input logic [31:0]                  qm_qop_rdata;
   input logic                         pieo_pop_warn;
   input logic                         pieo_ext_valid;
+  input logic                         pieo_ext_found;
   input logic                         flush_end_valid;
   input logic [AW-1:0]                flush_end_queue;
   input logic                         qm_end_ready;
@@ -164,8 +166,12 @@ module jf_shp_qm_chk (
   a_beat_per_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_wr_en |-> $past(beat_take, 3));
 
+  // Only an EXTRACT that found an entry is warned, because only a pop needs
+  // the slot
   a_pop_warned :
-  assert property (@(posedge clk) disable iff (!rst_n) pieo_ext_valid |-> $past(pieo_pop_warn, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) pieo_ext_valid && pieo_ext_found |-> $past(
+      pieo_pop_warn, 2
+  ));
 
   a_pop_slot_closed :
   assert property (@(posedge clk) disable iff (!rst_n) pieo_pop_warn |=> !s_enq_tready);
@@ -354,6 +360,7 @@ bind jf_shp_qm jf_shp_qm_chk u_qm_chk (
     .qm_qop_rdata    (qm_qop_rdata),
     .pieo_pop_warn   (pieo_pop_warn),
     .pieo_ext_valid  (pieo_ext_valid),
+    .pieo_ext_found  (pieo_ext_found),
     .flush_end_valid (flush_end_valid),
     .flush_end_queue (flush_end_queue),
     .qm_end_ready    (qm_end_ready),
