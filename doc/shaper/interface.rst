@@ -251,9 +251,10 @@ the queue:
 * a beat accepted in cycle *s* + 3 or later commits after the pop. When the
   pop took the last descriptor, such a beat is a head arrival.
 
-No beat is accepted in cycle *s* + 3, because the pop takes its slot. The
-dequeue beat enters the output FIFO at the end of cycle *p* and is on the
-stream from cycle *p* + 1 at the earliest.
+No beat is accepted in cycle *s* + 3 when the EXTRACT found an entry,
+because the pop takes its slot. The dequeue beat enters the output FIFO at
+the end of cycle *p* + 1 and is on the stream from cycle *p* + 2 at the
+earliest.
 
 6.2 Insertions
 --------------
@@ -323,14 +324,14 @@ beat. At the commit:
 * every descriptor of the queue counted at *d* is discarded. None of them is
   ever sent. QDROPPED of the queue increases by their number, and a walker
   returns them to the store, at least three entries every four cycles from
-  cycle *d* + 2, with CNT_FLUSHED counting each;
+  cycle *d* + 4, with CNT_FLUSHED counting each;
 * the queue's entry, if any, is stale from then on. It is removed by the list
   or dropped if an EXTRACT takes it, and a reinsert of the old generation is
   dropped before it enters the list.
 
 The queue is flushing (QCTRL.FLUSHING) from *d* until its walk is done and no
 entry of its old generation remains in the list, which takes at most the walk
-and two passes of the SCRUB operation (2 x 128 x 256 cycles). At most 8
+and two passes of the SCRUB operation (2 x 128 x 256 cycles) plus 15 cycles. At most 8
 queues flush at a time. A disable that finds 8 queues flushing waits, and its
 write response is returned when it commits.
 

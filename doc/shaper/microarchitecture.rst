@@ -100,20 +100,24 @@ the cycles that carry no other request.
 ===== ====================================================================
 Stage Work
 ===== ====================================================================
-P0    read address of the pacing word
-P1    read data, TAT forwarding from P2 and P3 of the same queue, first
-      half of the 14 x 24-bit multiply
-P2    second half of the multiply, TAT base for a send
-P3    new TAT, eligibility time, pacing-word write, output to the
-      scheduler (registered)
+P0    choice of the request (queue manager first, then a register access,
+      else the scrub), read address of the pacing word
+P1    read data, forwarding, the two 24 x 7-bit partial products
+P2    product sum, and beside it the product less tau x 2^12
+P3    base choice with both candidate sums formed side by side, new TAT,
+      eligibility time, scrub lag compare, pacing-word write, output to
+      the scheduler (registered)
 ===== ====================================================================
 
 A send whose queue keeps descriptors and every head arrival leave P3 as an
 INSERT request with the eligibility time of the interface specification
-(Jarafuel-PIEO shaper interface specification, section 5.3). The scrub
-reads one queue per idle cycle and clears the valid bit of a TAT lagging the
-time by 2^29 ns or more. Its write is dropped when a request of the same queue
-has entered the pipeline behind it.
+(Jarafuel-PIEO shaper interface specification, section 5.3). A register
+holds the final word of the request leaving P3, and a later request of the
+same queue takes it in P1, P2 or P3, which covers every write that its RAM
+read missed. The scrub reads one queue per idle cycle and clears the valid bit
+of a TAT lagging the time by 2^29 ns or more, and thanks to that forwarding
+its write always carries the newest word. The multiply uses the gap seen in
+P1.
 
 4 Scheduler (jf_shp_sched)
 ==========================
@@ -140,9 +144,15 @@ scheduler's generation copy of its queue, is dropped as it issues and counted
 in CNT_STALE. The copy is a 4,096 x 2-bit RAM written by every disable and
 read one cycle ahead for the head of each FIFO.
 
-``sched_ha_room`` is registered and high while the head-arrival FIFO has at
-least 12 free entries, which covers every beat between the ready register
-and the FIFO write.
+Each FIFO has a head register in front of the op bus, and the generation
+copy is read as an entry enters it. An INSERT that finds its FIFO and head
+register empty passes straight to the op bus and is checked against the
+disables of the last 5 cycles and the flush table. A stale INSERT leaves the
+bus empty for its cycle and counts as an INSERT turn. The SCRUB timer
+restarts when a SCRUB is taken. ``sched_ha_room`` is registered and high
+while the head-arrival FIFO and its head register have at least 12 free
+entries, which covers every beat between the ready register and the FIFO
+write.
 
 5 PIEO list (jf_shp_pieo)
 =========================
@@ -244,8 +254,10 @@ SCRUB of row 127 ends it, both reported in the op event.
 
 The flush table has 8 slots of queue, old generation, walk state and pass
 state. A disable from the queue manager fills a free slot. The slot's
-queue is flushing until its walk is done and a full SCRUB pass, started after
-the slot was filled, has ended without setting the slot's seen flag. The
+queue is flushing until its walk is done and a full SCRUB pass, whose start
+event came 15 or more cycles after the slot was filled, has ended without
+setting the slot's seen flag. The 15 cycles cover an INSERT of the old
+generation taken by the list before the scheduler could see the slot. The
 slot then sends the recheck to the queue manager and frees when the queue
 manager takes it. The table is exported from registers to the list, the
 scheduler and the queue manager.
@@ -331,7 +343,7 @@ sched_stale_valid   1          an INSERT was dropped as stale
 sched_init_done     1          generation copy swept
 pieo_op_ready       1          an op on the bus is taken in this cycle (S0)
 pieo_any_elig       1          some sublist counts as eligible
-pieo_pop_warn       1          an EXTRACT is in S2
+pieo_pop_warn       1          an EXTRACT that found an entry is in S2
 pieo_ext_valid      1          EXTRACT result, in S4
 pieo_ext_found      1          with pieo_ext_valid: an entry was taken
 pieo_ext_entry      ENT_W      the entry
@@ -396,7 +408,7 @@ next EXTRACT of the queue in S0                *s* + 16
 beat committed (head arrival)                  *a* + 3
 head arrival out of P3, op on the bus          *a* + 7, *a* + 8
 INSERT in S0, EXTRACT in S0                    *a* + 9, *a* + 13
-pop commit, beat on m_deq                      *a* + 19, *a* + 20
+pop commit, beat on m_deq                      *a* + 19, *a* + 21
 ============================================== =========================
 
 9 Storage
