@@ -1,0 +1,49 @@
+# ============================================================================
+# rules.mk : top-level tests of jf_shp_top against the reference model
+# ============================================================================
+
+SHP_TOP_CPP     := dv/shaper/model/jf_shp_model.cpp dv/shaper/top/jf_shp_harness.cpp \
+                   dv/shaper/top/jf_shp_tests.cpp
+SHP_TOP_HEADERS := dv/shaper/model/jf_shp_model.h dv/shaper/top/jf_shp_harness.h \
+                   sw/jf_shaper_regs.h
+SHP_TOP_SVA     := $(wildcard dv/sva/shaper/*.sv)
+SHP_TOP_DEPS    := $(SHP_TOP_CPP) $(SHP_TOP_HEADERS) $(SHP_TOP_SVA) $(RTL_SOURCES) \
+                   $(wildcard rtl/lib/*.v)
+
+SHP_TOP_VFLAGS  := --cc --exe --build --assert -j $(VERILATOR_JOBS) --x-assign unique \
+                   --x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module $(SHP_TOP) \
+                   -o Vjf_shp_top \
+                   -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/shaper/model -I$(CURDIR)/dv/shaper/top -I$(CURDIR)/sw"
+
+shp_top_files_full  := -f $(SHP_F_FULL)
+shp_top_files_small := -f $(SHP_F_SMALL)
+shp_top_cdef_full   :=
+shp_top_cdef_small  := -CFLAGS -D$(SHP_SMALL_DEF)
+
+$(BUILD)/shaper/top/%/Vjf_shp_top: $(SHP_TOP_DEPS)
+	@mkdir -p $(@D)
+	@echo "build $@"
+	@$(VERILATOR) $(SHP_TOP_VFLAGS) -Mdir $(@D) $(shp_top_cdef_$*) $(shp_top_files_$*) \
+	  $(SHP_TOP_SVA) $(abspath $(SHP_TOP_CPP)) > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+
+# ============================================================================
+# Test list
+# ============================================================================
+
+# Arguments: test, build, seed, time-out in seconds. Memories and registers
+# start from values drawn from the seed.
+define shp_top_test
+TESTS += shp_$(1)_$(2)_s$(3)
+SHP_TOP_TESTS += shp_$(1)_$(2)_s$(3)
+shp_$(1)_$(2)_s$(3)_DEPS    := $(BUILD)/shaper/top/$(2)/Vjf_shp_top
+shp_$(1)_$(2)_s$(3)_CMD     := $(BUILD)/shaper/top/$(2)/Vjf_shp_top +test=$(1) +seed=$(3) \
+                               +verilator+rand+reset+2 +verilator+seed+$(3)
+shp_$(1)_$(2)_s$(3)_TIMEOUT := $(4)
+endef
+
+SHP_TOP_TESTS :=
+
+$(foreach b,small full,$(eval $(call shp_top_test,main_path,$(b),1,600)))
+$(foreach b,small full,$(eval $(call shp_top_test,latency_idle,$(b),1,300)))
+$(foreach b,small full,$(eval $(call shp_top_test,lone_queue,$(b),1,300)))
