@@ -104,7 +104,8 @@ void Harness::tick() {
   if (init_done_) model.advance(cycle + 1);
   watchdog();
   cycle++;
-  if (context_->gotFinish()) {
+  if (context_->gotFinish() && !stopped_) {
+    stopped_ = true;
     fail("simulation stopped by an assertion or $finish");
     finish();
     exit(1);
@@ -133,7 +134,8 @@ void Harness::watchdog() {
     last_progress = cycle;
     return;
   }
-  if (cycle - last_progress <= knobs.watchdog) return;
+  if (cycle - last_progress <= knobs.watchdog || stopped_) return;
+  stopped_ = true;
   fail("watchdog: no transfer on any port for %llu cycles with work outstanding (%llu beats "
        "accepted, %llu answered, %llu ACCEPT, %llu sent)",
        (unsigned long long)knobs.watchdog, (unsigned long long)model.accepted_beats(),
@@ -170,21 +172,23 @@ void Harness::assert_reset_now(int low_cycles) {
 void Harness::reset(int low_cycles, bool probe) {
   enq_queue_.clear();
   assert_reset_now(low_cycles);
-  run_until([&] { return !in_reset_; }, uint64_t(low_cycles) + 2, "reset release");
-  if (probe) {
-    // A beat and a register access wait from the first cycle after reset
-    send(uint32_t(pick(0, build_sizes().queues - 1)), 64, uint32_t(pick(0, 0xFFFF)));
-    enq_presenting_ = true;
-    AxiHandle first = chance(0.5) ? axi_read(JF_SHP_REG_STATUS, true)
-                                  : axi_write(JF_SHP_REG_QSEL, uint32_t(pick(0, 7)), true);
+  run_until([&] { return reset_low_ == 0; }, uint64_t(low_cycles) + 2, "the last reset cycle");
+  if (!probe) {
     run_until([&] { return init_done_; }, INIT_CYCLES_MAX + 64, "INIT_DONE");
-    run_until([&] { return first->done && enq_queue_.empty(); }, 400,
-              "the accesses held through initialization");
-    if (!first->write && first->resp == 0 && !(first->rdata & JF_SHP_STATUS_INIT_DONE))
-      fail("STATUS read at the end of initialization shows INIT_DONE clear (%08x)", first->rdata);
     return;
   }
+
+  // A beat and a register access are presented from the cycle in which
+  // rst_n rises and must wait for INIT_DONE
+  send(uint32_t(pick(0, build_sizes().queues - 1)), 64, uint32_t(pick(0, 0xFFFF)));
+  enq_presenting_ = true;
+  AxiHandle first = chance(0.5) ? axi_read(JF_SHP_REG_STATUS, true)
+                                : axi_write(JF_SHP_REG_QSEL, uint32_t(pick(0, 7)), true);
   run_until([&] { return init_done_; }, INIT_CYCLES_MAX + 64, "INIT_DONE");
+  run_until([&] { return first->done && enq_queue_.empty(); }, 400,
+            "the accesses held through initialization");
+  if (!first->write && first->resp == 0 && !(first->rdata & JF_SHP_STATUS_INIT_DONE))
+    fail("STATUS read at the end of initialization shows INIT_DONE clear (%08x)", first->rdata);
 }
 
 // ============================================================================
@@ -584,7 +588,7 @@ void Harness::post(const Sample &s) {
 // ============================================================================
 
 int Harness::finish() {
-  if (!in_init() && axi_idle()) run(2 * LEVEL_SLACK);
+  if (!stopped_ && !in_init() && axi_idle()) run(2 * LEVEL_SLACK);
   model.advance(cycle);
   if (!in_init() && axi_idle() && model.reads_unchecked())
     fail("%zu register reads were left unchecked", model.reads_unchecked());

@@ -177,6 +177,7 @@ private:
   VerilatedContext *context_ = nullptr;
   Vjf_shp_top *top_ = nullptr;
   bool trace_ = false;
+  bool stopped_ = false;
 
   // Reset and initialization
   int  reset_low_ = 0;

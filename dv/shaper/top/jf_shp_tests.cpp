@@ -142,7 +142,7 @@ static void final_reads(Harness &h, const std::vector<TrafficQueue> &config) {
 static void hold_phase(Harness &h, std::vector<TrafficQueue> &config, uint64_t ahead, bool pause) {
   if (pause) h.write(JF_SHP_REG_CONTROL, JF_SHP_CONTROL_PAUSE);
   else h.knobs.deq_ready = 0.0;
-  traffic(h, config, SMALL_BUILD ? 60 : ahead / 2, ahead);
+  traffic(h, config, SMALL_BUILD ? 60 : ahead / 2, UINT64_MAX / 2);
   h.run(HEAD_VISIBLE_MAX + 100);
   if (pause) h.write(JF_SHP_REG_CONTROL, 0);
   h.knobs.deq_ready = 0.8;
