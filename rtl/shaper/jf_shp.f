@@ -8,6 +8,10 @@ rtl/shaper/jf_shp_qm_pipe.v
 rtl/shaper/jf_shp_qm.v
 rtl/shaper/jf_shp_pace.v
 rtl/shaper/jf_shp_sched.v
+rtl/shaper/jf_shp_pieo_scan.v
+rtl/shaper/jf_shp_pieo_emin.v
+rtl/shaper/jf_shp_pieo_build.v
+rtl/shaper/jf_shp_pieo_ptr.v
 rtl/shaper/jf_shp_pieo.v
 rtl/shaper/jf_shp_deq.v
 rtl/shaper/jf_shp_flush_walk.v
