@@ -180,7 +180,7 @@ void Model::enq_accept(uint64_t cycle, uint64_t data) {
   accepted_beats_++;
 }
 
-void Model::rsp_seen(uint64_t cycle, uint64_t data, uint64_t first_valid) {
+void Model::rsp_seen(uint64_t data, uint64_t first_valid) {
   RspFields r = decode_rsp(data);
   size_t index = size_t(responses_seen_ - (accepted_beats_ - beats_.size()));
   if (responses_seen_ >= accepted_beats_ || index >= beats_.size()) {
@@ -204,7 +204,6 @@ void Model::rsp_seen(uint64_t cycle, uint64_t data, uint64_t first_valid) {
   b.rsp_seen = true;
   b.status   = r.status;
   if (r.status == ST_ACCEPT) accept_responses_++;
-  (void)cycle;
 }
 
 void Model::deq_seen(uint64_t cycle, uint64_t data, uint32_t tuser, uint64_t first_valid) {
@@ -420,7 +419,7 @@ void Model::commit_beat(uint64_t x, bool lenient) {
   }
   uint32_t status = chosen ? chosen->status : b.status;
   if (chosen && chosen->qop) apply_qop(*qop, x);
-  if (chosen && chosen->flush_end) end_flush(f.queue, x);
+  if (chosen && chosen->flush_end) end_flush(f.queue);
   if (alts.size() > 1) note("commit_outcome_open");
 
   switch (status) {
@@ -662,7 +661,7 @@ void Model::disable_queue(uint32_t q, uint64_t x) {
   note("disable");
 }
 
-void Model::end_flush(uint32_t q, uint64_t x) {
+void Model::end_flush(uint32_t q) {
   QueueState &qs = queues_[q];
   if (!qs.flushing) return;
   qs.flushing = false;
@@ -672,7 +671,6 @@ void Model::end_flush(uint32_t q, uint64_t x) {
     qs.enabled = true;
     note("held_enable_taken");
   }
-  (void)x;
 }
 
 void Model::settle_flushes(uint64_t x) {
@@ -683,7 +681,7 @@ void Model::settle_flushes(uint64_t x) {
   std::vector<uint32_t> ended;
   for (uint32_t q : flushing_)
     if (queues_[q].flush_until <= x) ended.push_back(q);
-  for (uint32_t q : ended) end_flush(q, x);
+  for (uint32_t q : ended) end_flush(q);
 }
 
 int64_t Model::free_by_count(uint64_t x) const {

@@ -271,7 +271,7 @@ public:
   void reset(uint64_t cycle);
   void init_done(uint64_t cycle);
   void enq_accept(uint64_t cycle, uint64_t data);
-  void rsp_seen(uint64_t cycle, uint64_t data, uint64_t first_valid);
+  void rsp_seen(uint64_t data, uint64_t first_valid);
   void deq_seen(uint64_t cycle, uint64_t data, uint32_t tuser, uint64_t first_valid);
 
   // Register accesses, one at a time. The request returns the bresp or rresp
@@ -330,7 +330,7 @@ private:
   void commit_beat(uint64_t x, bool lenient);
   void pop_beat(uint64_t x, const PopSeen &seen);
   void settle_flushes(uint64_t x);
-  void end_flush(uint32_t q, uint64_t x);
+  void end_flush(uint32_t q);
   void close_qop(uint64_t x);
   RegOp *open_qop(uint64_t x);
   void track_reads(uint64_t x, bool before_events);

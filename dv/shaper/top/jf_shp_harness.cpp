@@ -519,7 +519,7 @@ void Harness::post(const Sample &s) {
     last_progress   = cycle;
   }
   if (s.rsp_fire) {
-    model.rsp_seen(cycle, s.rsp_data, rsp_first_valid_);
+    model.rsp_seen(s.rsp_data, rsp_first_valid_);
     last_progress = cycle;
   }
   if (deq_started) model.deq_seen(cycle, s.deq_data, s.deq_user, cycle);

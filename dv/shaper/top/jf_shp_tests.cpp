@@ -98,11 +98,17 @@ static void traffic(Harness &h, const std::vector<TrafficQueue> &config, uint64_
     if (h.chance(0.002)) h.axi_read(JF_SHP_REG_CNT_SENT);
     if (h.chance(0.002)) h.axi_read(JF_SHP_REG_FREE_COUNT);
     if (h.chance(0.002)) h.axi_read(JF_SHP_REG_LIST_COUNT);
+    if (h.chance(0.002)) h.axi_read(JF_SHP_REG_QDEPTH);
+    if (h.chance(0.002)) h.axi_read(JF_SHP_REG_QSENT);
+    if (h.chance(0.002)) h.axi_read(JF_SHP_REG_QDROPPED);
   }
 }
 
-// Rates of two paced queues change while they are backlogged
+// Rates of the paced queues and the small cap change under traffic
 static void change_rates(Harness &h, std::vector<TrafficQueue> &config) {
+  h.axi_write(JF_SHP_REG_QSEL, config[3].queue);
+  h.axi_write(JF_SHP_REG_QCAP, uint32_t(h.pick(1, 6)));
+  h.axi_read(JF_SHP_REG_QCAP);
   for (TrafficQueue &t : config) {
     if (!t.paced || !t.enabled) continue;
     t.gap = gap_of(0.05 + 0.3 * double(h.pick(0, 1000)) / 1000.0);

@@ -44,6 +44,7 @@ endef
 
 SHP_TOP_TESTS :=
 
-$(foreach b,small full,$(eval $(call shp_top_test,main_path,$(b),1,600)))
+$(foreach s,1 2 3,$(eval $(call shp_top_test,main_path,small,$(s),300)))
+$(eval $(call shp_top_test,main_path,full,1,600))
 $(foreach b,small full,$(eval $(call shp_top_test,latency_idle,$(b),1,300)))
 $(foreach b,small full,$(eval $(call shp_top_test,lone_queue,$(b),1,300)))
