@@ -552,3 +552,47 @@ prefetch registers from its RAM in the same way. Its RAM controls depend on
 the list count, the prefetch fill and the freed index, which is registered
 on arrival from ``aft_free_index``, and never on the allocation of the same
 cycle.
+
+7.4 Counter tables
+------------------
+
+Each per-queue counter (drops and pops) sits in its own
+``jf_regs_count_table``. It holds the counter table, which the counter
+updates read and write, and a read copy for the AXI4-Lite side, which gets
+the same writes. A word holds the counters of two queues, the even queue in
+the low half. At full size each array is 64 banks of ``fakeregfile_128x64``
+that placement spreads across the die. Every address and enable of both
+arrays is therefore driven straight from a register of the table, and both
+read outputs drive a register before any other logic. The bank select inside
+the wrapper is registered as well (section 7.1).
+
+The stages of a counter update are listed below.
+
+====== ==================================================================
+Stage  Work
+====== ==================================================================
+C0     event register, table read
+C1     table word out of the banks, word matches against the writes ahead
+C2     table word registered, forwarding, 32-bit add
+C3     write register, which writes the table and the copy
+C4, C5 the words written one and two cycles earlier, kept for forwarding
+====== ==================================================================
+
+The read in C0 misses the writes of the three events just ahead, which are
+in C1 to C3 at that time. In C2 their words sit in the C3, C4 and C5
+registers, and the youngest one of the same word replaces the table word.
+The matches are compared in C1 and registered, so C2 holds only a 4-way
+select ahead of the add. Events of one queue or of the two queues of a word
+in consecutive cycles therefore count exactly. The initialization sweep
+writes its zero words through the C3 register and gates events off until it
+ends.
+
+A counter read (QDROPS, QPOPS) asserts ``count_read`` three cycles after its
+read address handshake in cycle *a*. The table registers the address (R0),
+reads the copy in the next cycle and registers the copy word as it leaves the
+banks (R2). The counter of the queue is selected from that register, and the
+AXI4-Lite read data register takes it in the next cycle, so the read data is
+valid in cycle *a* + 7 whatever the traffic. An event seen at the port of
+``jf_regs`` in cycle *s* is written into the copy in cycle *s* + 4. The copy
+read issued in cycle *a* + 4 therefore includes every event seen up to cycle
+*a* - 1, as section 10.4 of the interface specification requires.

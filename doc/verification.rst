@@ -802,8 +802,10 @@ reclaim_small      small  seed 2        the same
 regs_full          full   seed 1, 3     ``jf_regs`` against the register model
                           episodes      (``dv/regs/jf_regs_model.h``), with
                                         reset values, read-back, the drain
-                                        handshake and resets with transactions
-                                        in flight
+                                        handshake, resets with transactions
+                                        in flight, and at least 100 updates
+                                        of one counter word each 1, 2 and 3
+                                        cycles after another
 regs_small_a       small  seed 2, 4     the same
                           episodes
 regs_small_b       small  seed 3, 4     the same
@@ -2387,9 +2389,10 @@ The read-ahead FIFOs and the packing closed the walker's path in
 macros make several times larger than the small build's. In ``jf_regs`` the
 address of a counter read fans out to 64 banks and the read data comes back
 through their bank select in the same cycle, which a register on each side
-of the banks would split. In ``jf_rank`` the tree's head entry enters the
-window update from the port, and the 30 percent input budget leaves too
-little for that update.
+of the banks would split. That register stage is now in the RTL
+(microarchitecture document, section 7.4) and has not been laid out at full
+size yet. In ``jf_rank`` the tree's head entry enters the window update from
+the port, and the 30 percent input budget leaves too little for that update.
 
 13.4 RTL changed after a layout
 -------------------------------

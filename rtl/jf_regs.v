@@ -182,8 +182,11 @@ module jf_regs (
   wire                    count_read;
   wire                    count_pops;
   wire [ JF_QUEUE_AW-1:0] count_queue;
+  wire                    count_data_valid;
   wire [            31:0] count_data;
+  wire                    drops_read_valid;
   wire [            31:0] drops_read_data;
+  wire                    pops_read_valid;
   wire [            31:0] pops_read_data;
 
   // Global registers
@@ -470,31 +473,34 @@ module jf_regs (
   jf_regs_count_table #(
       .AMOUNT_W(JF_COUNT_W)
   ) u_drops (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .event_valid (qm_drop_valid),
-      .event_queue (qm_drop_queue),
-      .event_amount(qm_drop_amount),
-      .read_valid  (count_read && !count_pops),
-      .read_queue  (count_queue),
-      .read_data   (drops_read_data),
-      .sweep_done  (drops_sweep_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .event_valid    (qm_drop_valid),
+      .event_queue    (qm_drop_queue),
+      .event_amount   (qm_drop_amount),
+      .read_valid     (count_read && !count_pops),
+      .read_queue     (count_queue),
+      .read_data_valid(drops_read_valid),
+      .read_data      (drops_read_data),
+      .sweep_done     (drops_sweep_done)
   );
 
   jf_regs_count_table #(
       .AMOUNT_W(1)
   ) u_pops (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .event_valid (aft_pop_valid),
-      .event_queue (aft_pop_queue),
-      .event_amount(1'b1),
-      .read_valid  (count_read && count_pops),
-      .read_queue  (count_queue),
-      .read_data   (pops_read_data),
-      .sweep_done  (pops_sweep_done)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .event_valid    (aft_pop_valid),
+      .event_queue    (aft_pop_queue),
+      .event_amount   (1'b1),
+      .read_valid     (count_read && count_pops),
+      .read_queue     (count_queue),
+      .read_data_valid(pops_read_valid),
+      .read_data      (pops_read_data),
+      .sweep_done     (pops_sweep_done)
   );
 
+  assign count_data_valid = drops_read_valid || pops_read_valid;
   assign count_data = count_pops ? pops_read_data : drops_read_data;
 
   // ==========================================================================
@@ -536,6 +542,7 @@ module jf_regs (
       .count_read         (count_read),
       .count_pops         (count_pops),
       .count_queue        (count_queue),
+      .count_data_valid   (count_data_valid),
       .count_data         (count_data),
       .regs_qop_valid     (regs_qop_valid),
       .regs_qop_write     (regs_qop_write),

@@ -37,6 +37,7 @@ module jf_regs_axil (
     count_read,
     count_pops,
     count_queue,
+    count_data_valid,
     count_data,
     regs_qop_valid,
     regs_qop_write,
@@ -93,6 +94,7 @@ module jf_regs_axil (
   output wire                            count_read;
   output wire                            count_pops;
   output wire [JF_QUEUE_AW-1:0]          count_queue;
+  input  wire                            count_data_valid;
   input  wire [31:0]                     count_data;
 
   // Per-queue operations
@@ -429,9 +431,10 @@ module jf_regs_axil (
             rd_state_q <= RD_RESP;
           end
         end
-        // An event reaches the read copy four cycles after it is seen, so the
-        // copy is read three cycles after the request to include every event
-        // that came before it
+        // An event reaches the read copy five cycles after it is seen, and the
+        // table registers the read address first, so count_read three cycles
+        // after the request reads the banks late enough to include every
+        // event that came before it
         RD_COUNT_WAIT: begin
           rd_state_q <= RD_COUNT_READ;
         end
@@ -439,10 +442,12 @@ module jf_regs_axil (
           rd_state_q <= RD_COUNT_DATA;
         end
         RD_COUNT_DATA: begin
-          rvalid_q   <= 1'b1;
-          rdata_q    <= count_data;
-          rresp_q    <= RESP_OKAY;
-          rd_state_q <= RD_RESP;
+          if (count_data_valid) begin
+            rvalid_q   <= 1'b1;
+            rdata_q    <= count_data;
+            rresp_q    <= RESP_OKAY;
+            rd_state_q <= RD_RESP;
+          end
         end
         default: begin
           if (r_fire) begin

@@ -12,6 +12,7 @@ module jf_regs_count_table #(
     event_amount,
     read_valid,
     read_queue,
+    read_data_valid,
     read_data,
     sweep_done
 );
@@ -33,6 +34,7 @@ module jf_regs_count_table #(
   input  wire [   AMOUNT_W-1:0] event_amount;
   input  wire                   read_valid;
   input  wire [JF_QUEUE_AW-1:0] read_queue;
+  output wire                   read_data_valid;
   output wire [    COUNT_W-1:0] read_data;
   output wire                   sweep_done;
 // verilog_format: on
@@ -69,17 +71,28 @@ module jf_regs_count_table #(
   reg                    valid_c1;
   reg  [JF_QUEUE_AW-1:0] queue_c1;
   reg  [   AMOUNT_W-1:0] amount_c1;
-  reg                    hit_c2_c1;
-  reg                    hit_c3_c1;
 
   reg                    valid_c2;
-  reg  [    WORD_AW-1:0] word_c2;
-  reg  [     WORD_W-1:0] data_c2;
+  reg  [JF_QUEUE_AW-1:0] queue_c2;
+  reg  [   AMOUNT_W-1:0] amount_c2;
+  reg  [     WORD_W-1:0] table_data_c2;
+  reg                    hit_c3_c2;
+  reg                    hit_c4_c2;
+  reg                    hit_c5_c2;
 
-  reg  [     WORD_W-1:0] data_c3;
+  reg                    write_valid_c3;
+  reg  [    WORD_AW-1:0] write_word_c3;
+  reg  [     WORD_W-1:0] write_data_c3;
+
+  reg                    valid_c4;
+  reg  [    WORD_AW-1:0] word_c4;
+  reg  [     WORD_W-1:0] data_c4;
+
+  reg  [     WORD_W-1:0] data_c5;
 
   wire [    WORD_AW-1:0] word_c0 = queue_c0[JF_QUEUE_AW-1:1];
   wire [    WORD_AW-1:0] word_c1 = queue_c1[JF_QUEUE_AW-1:1];
+  wire [    WORD_AW-1:0] word_c2 = queue_c2[JF_QUEUE_AW-1:1];
   wire [     WORD_W-1:0] table_rd_data;
 
   // C0: event register, table read
@@ -95,51 +108,108 @@ module jf_regs_count_table #(
     end
   end
 
-  // C1: the two events ahead are not yet in the RAM word read in C0, so their
-  // words are forwarded. The matches are found one cycle early to keep the
-  // compare off the RAM output path.
+  // C1: table word out of the banks
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_c1  <= 1'b0;
       queue_c1  <= {JF_QUEUE_AW{1'b0}};
       amount_c1 <= {AMOUNT_W{1'b0}};
-      hit_c2_c1 <= 1'b0;
-      hit_c3_c1 <= 1'b0;
     end else begin
       valid_c1  <= valid_c0;
       queue_c1  <= queue_c0;
       amount_c1 <= amount_c0;
-      hit_c2_c1 <= valid_c1 && (word_c1 == word_c0);
-      hit_c3_c1 <= valid_c2 && (word_c2 == word_c0);
     end
   end
 
-  wire [WORD_W-1:0] base_c1 = hit_c2_c1 ? data_c2 : (hit_c3_c1 ? data_c3 : table_rd_data);
-  wire odd_c1 = queue_c1[0];
-  wire [COUNT_W-1:0] old_c1 = odd_c1 ? base_c1[WORD_W-1:COUNT_W] : base_c1[COUNT_W-1:0];
-  wire [COUNT_W-1:0] sum_c1 = old_c1 + {{(COUNT_W - AMOUNT_W) {1'b0}}, amount_c1};
-  wire [ WORD_W-1:0] next_c1 = odd_c1 ? {sum_c1, base_c1[COUNT_W-1:0]} :
-      {base_c1[WORD_W-1:COUNT_W], sum_c1};
-
-  // C2: table and copy write
+  // C2: the table word is registered straight from the banks. The three
+  // events ahead, in C2 to C4 here, write too late for the read in C0, so
+  // their word matches are registered now and their data forwarded in C2.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_c2 <= 1'b0;
-      word_c2  <= {WORD_AW{1'b0}};
-      data_c2  <= {WORD_W{1'b0}};
+      valid_c2      <= 1'b0;
+      queue_c2      <= {JF_QUEUE_AW{1'b0}};
+      amount_c2     <= {AMOUNT_W{1'b0}};
+      table_data_c2 <= {WORD_W{1'b0}};
+      hit_c3_c2     <= 1'b0;
+      hit_c4_c2     <= 1'b0;
+      hit_c5_c2     <= 1'b0;
     end else begin
-      valid_c2 <= valid_c1;
-      word_c2  <= word_c1;
-      data_c2  <= next_c1;
+      valid_c2      <= valid_c1;
+      queue_c2      <= queue_c1;
+      amount_c2     <= amount_c1;
+      table_data_c2 <= table_rd_data;
+      hit_c3_c2     <= valid_c2 && (word_c2 == word_c1);
+      hit_c4_c2     <= write_valid_c3 && (write_word_c3 == word_c1);
+      hit_c5_c2     <= valid_c4 && (word_c4 == word_c1);
     end
   end
 
-  // C3: word written in the previous cycle
+  // Forwarding, youngest write first
+  wire [WORD_W-1:0] base_c2 = hit_c3_c2 ? write_data_c3 :
+      hit_c4_c2 ? data_c4 : (hit_c5_c2 ? data_c5 : table_data_c2);
+  wire odd_c2 = queue_c2[0];
+  wire [COUNT_W-1:0] old_c2 = odd_c2 ? base_c2[WORD_W-1:COUNT_W] : base_c2[COUNT_W-1:0];
+  wire [COUNT_W-1:0] sum_c2 = old_c2 + {{(COUNT_W - AMOUNT_W) {1'b0}}, amount_c2};
+  wire [ WORD_W-1:0] next_c2 = odd_c2 ? {sum_c2, base_c2[COUNT_W-1:0]} :
+      {base_c2[WORD_W-1:COUNT_W], sum_c2};
+
+  // C3: write port of the table and the copy, sweep included
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_c3 <= {WORD_W{1'b0}};
+      write_valid_c3 <= 1'b0;
+      write_word_c3  <= {WORD_AW{1'b0}};
+      write_data_c3  <= {WORD_W{1'b0}};
+    end else if (sweep_active_q) begin
+      write_valid_c3 <= 1'b1;
+      write_word_c3  <= sweep_word_q;
+      write_data_c3  <= {WORD_W{1'b0}};
     end else begin
-      data_c3 <= data_c2;
+      write_valid_c3 <= valid_c2;
+      write_word_c3  <= word_c2;
+      write_data_c3  <= next_c2;
+    end
+  end
+
+  // C4 and C5: words written in the two previous cycles
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c4 <= 1'b0;
+      word_c4  <= {WORD_AW{1'b0}};
+      data_c4  <= {WORD_W{1'b0}};
+      data_c5  <= {WORD_W{1'b0}};
+    end else begin
+      valid_c4 <= write_valid_c3;
+      word_c4  <= write_word_c3;
+      data_c4  <= write_data_c3;
+      data_c5  <= data_c4;
+    end
+  end
+
+  // ==========================================================================
+  // Copy read address
+  // ==========================================================================
+
+  reg               read_valid_r0;
+  reg [WORD_AW-1:0] read_word_r0;
+  reg               read_odd_r0;
+  reg               read_valid_r1;
+  reg               read_odd_r1;
+  reg               read_valid_r2;
+  reg               read_odd_r2;
+  reg [ WORD_W-1:0] read_word_data_r2;
+
+  // R0: registered address into the banks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_r0 <= 1'b0;
+      read_word_r0  <= {WORD_AW{1'b0}};
+      read_odd_r0   <= 1'b0;
+    end else begin
+      read_valid_r0 <= read_valid;
+      if (read_valid) begin
+        read_word_r0 <= read_queue[JF_QUEUE_AW-1:1];
+        read_odd_r0  <= read_queue[0];
+      end
     end
   end
 
@@ -147,12 +217,7 @@ module jf_regs_count_table #(
   // Table and read copy
   // ==========================================================================
 
-  wire               write_en = sweep_active_q || valid_c2;
-  wire [WORD_AW-1:0] write_word = sweep_active_q ? sweep_word_q : word_c2;
-  wire [ WORD_W-1:0] write_data = sweep_active_q ? {WORD_W{1'b0}} : data_c2;
-
-  wire [ WORD_W-1:0] copy_rd_data;
-  reg                read_odd_q;
+  wire [WORD_W-1:0] copy_rd_data;
 
   jf_ram_1r1w #(
       .DEPTH (WORDS),
@@ -160,9 +225,9 @@ module jf_regs_count_table #(
       .ADDR_W(WORD_AW)
   ) u_table (
       .clk    (clk),
-      .wr_en  (write_en),
-      .wr_addr(write_word),
-      .wr_data(write_data),
+      .wr_en  (write_valid_c3),
+      .wr_addr(write_word_c3),
+      .wr_data(write_data_c3),
       .rd_en  (valid_c0),
       .rd_addr(word_c0),
       .rd_data(table_rd_data)
@@ -174,22 +239,39 @@ module jf_regs_count_table #(
       .ADDR_W(WORD_AW)
   ) u_copy (
       .clk    (clk),
-      .wr_en  (write_en),
-      .wr_addr(write_word),
-      .wr_data(write_data),
-      .rd_en  (read_valid),
-      .rd_addr(read_queue[JF_QUEUE_AW-1:1]),
+      .wr_en  (write_valid_c3),
+      .wr_addr(write_word_c3),
+      .wr_data(write_data_c3),
+      .rd_en  (read_valid_r0),
+      .rd_addr(read_word_r0),
       .rd_data(copy_rd_data)
   );
 
+  // ==========================================================================
+  // Copy read data
+  // ==========================================================================
+
+  // R1: copy word out of the banks, R2: registered word
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_odd_q <= 1'b0;
-    end else if (read_valid) begin
-      read_odd_q <= read_queue[0];
+      read_valid_r1     <= 1'b0;
+      read_odd_r1       <= 1'b0;
+      read_valid_r2     <= 1'b0;
+      read_odd_r2       <= 1'b0;
+      read_word_data_r2 <= {WORD_W{1'b0}};
+    end else begin
+      read_valid_r1 <= read_valid_r0;
+      read_odd_r1   <= read_odd_r0;
+      read_valid_r2 <= read_valid_r1;
+      read_odd_r2   <= read_odd_r1;
+      if (read_valid_r1) begin
+        read_word_data_r2 <= copy_rd_data;
+      end
     end
   end
 
-  assign read_data = read_odd_q ? copy_rd_data[WORD_W-1:COUNT_W] : copy_rd_data[COUNT_W-1:0];
+  assign read_data_valid = read_valid_r2;
+  assign read_data = read_odd_r2 ? read_word_data_r2[WORD_W-1:COUNT_W] :
+      read_word_data_r2[COUNT_W-1:0];
 
 endmodule

@@ -28,6 +28,7 @@ namespace {
 
 constexpr int kMaxReported = 20;
 constexpr int kHotQueues = 4;
+constexpr int kRecentDrops = 3;
 constexpr int kCommitDelay = 5;
 constexpr uint64_t kResponseDelay = 4;
 constexpr uint64_t kInitSlack = 16;
@@ -130,6 +131,13 @@ struct CreditCheck {
   int pulses = 0;
 };
 
+// Drop update of a recent cycle, for the forwarding statistics
+struct RecentDrop {
+  bool valid = false;
+  uint64_t cycle = 0;
+  uint32_t queue = 0;
+};
+
 struct Stats {
   uint64_t writes = 0;
   uint64_t reads = 0;
@@ -154,6 +162,7 @@ struct Stats {
   uint64_t same_queue_next = 0;
   uint64_t same_word_next = 0;
   uint64_t same_word_after_one = 0;
+  uint64_t same_word_after_two = 0;
   uint64_t resets = 0;
   uint64_t first_cycle_checks = 0;
   uint64_t sweep_reads = 0;
@@ -200,8 +209,7 @@ class Bench {
     error_write_until_ = 0;
     init_seen_ = false;
     first_checked_ = false;
-    last_drop_valid_ = false;
-    last_drop2_valid_ = false;
+    for (RecentDrop& recent : recent_drops_) recent.valid = false;
     dut_->rst_n = 1;
     ++stats_.resets;
     reset_release_ = cycle_;
@@ -864,21 +872,23 @@ class Bench {
     ++stats_.drop_events;
   }
 
-  // Counts drop updates that meet an update of the same table word in flight
+  // Counts drop updates that meet an update of the same table word in flight,
+  // one, two and three cycles ahead
   void note_same_word(uint32_t queue) {
-    if (last_drop_valid_ && last_drop_cycle_ + 1 == cycle_) {
-      if (last_drop_queue_ == queue) ++stats_.same_queue_next;
-      if ((last_drop_queue_ >> 1) == (queue >> 1)) ++stats_.same_word_next;
+    for (const RecentDrop& recent : recent_drops_) {
+      if (!recent.valid || (recent.queue >> 1) != (queue >> 1)) continue;
+      const uint64_t distance = cycle_ - recent.cycle;
+      if (distance == 1) {
+        ++stats_.same_word_next;
+        if (recent.queue == queue) ++stats_.same_queue_next;
+      }
+      if (distance == 2) ++stats_.same_word_after_one;
+      if (distance == 3) ++stats_.same_word_after_two;
     }
-    if (last_drop2_valid_ && last_drop2_cycle_ + 2 == cycle_ &&
-        (last_drop2_queue_ >> 1) == (queue >> 1)) {
-      ++stats_.same_word_after_one;
+    for (int index = kRecentDrops - 1; index > 0; --index) {
+      recent_drops_[index] = recent_drops_[index - 1];
     }
-    last_drop2_valid_ = last_drop_valid_;
-    last_drop2_cycle_ = last_drop_cycle_;
-    last_drop2_queue_ = last_drop_queue_;
-    last_drop_valid_ = true;
-    last_drop_cycle_ = cycle_;
+    recent_drops_[0] = RecentDrop{true, cycle_, queue};
   }
 
   void commit(const Operation& operation, uint32_t data) {
@@ -1244,11 +1254,7 @@ class Bench {
   uint32_t hot_[kHotQueues] = {};
   uint32_t last_drop_queue_ = 0;
   uint32_t last_pop_queue_ = 0;
-  bool last_drop_valid_ = false;
-  uint64_t last_drop_cycle_ = 0;
-  bool last_drop2_valid_ = false;
-  uint64_t last_drop2_cycle_ = 0;
-  uint32_t last_drop2_queue_ = 0;
+  RecentDrop recent_drops_[kRecentDrops] = {};
 
   uint64_t reset_release_ = 0;
   uint64_t init_rise_[4] = {};
@@ -1328,6 +1334,7 @@ int main(int argc, char** argv) {
       {"same queue next cycle", stats.same_queue_next, 100},
       {"same word next cycle", stats.same_word_next, 100},
       {"same word two cycles apart", stats.same_word_after_one, 100},
+      {"same word three cycles apart", stats.same_word_after_two, 100},
       {"reads during a QSEL write", stats.concurrent_qsel, 5},
       {"first-cycle transfers", stats.first_cycle_checks, static_cast<uint64_t>(episodes)},
       {"counter wraps", stats.wraps, episodes > 1 ? 1u : 0u},

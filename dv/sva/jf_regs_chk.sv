@@ -52,6 +52,9 @@ module jf_regs_chk #(
   localparam logic [2:0] QF_DEPTH    = 3'd4;
   localparam logic [2:0] QF_RECHECK  = 3'd7;
   localparam logic [2:0] ST_ACCEPT   = 3'd0;
+  localparam logic [2:0] COUNT_READ_CYCLES = 3'd7;
+  localparam logic [11:0] REG_QDROPS       = 12'h098;
+  localparam logic [11:0] REG_QPOPS        = 12'h09C;
   // verilog_format: on
 
   // ==========================================================================
@@ -208,6 +211,34 @@ module jf_regs_chk #(
 
   a_reject_drops_one :
   assert property (qm_drop_valid && beat_rejected |-> qm_drop_amount == 16'd1);
+
+  // ==========================================================================
+  // Per-queue counter reads
+  // ==========================================================================
+
+  logic       count_open;
+  logic [2:0] count_age;
+
+  wire        count_addr = (s_axil_araddr == REG_QDROPS) || (s_axil_araddr == REG_QPOPS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_open <= 1'b0;
+      count_age  <= 3'd0;
+    end else if (ar_fire) begin
+      count_open <= count_addr;
+      count_age  <= 3'd1;
+    end else if (r_fire) begin
+      count_open <= 1'b0;
+    end else if (count_open && !s_axil_rvalid && (count_age != COUNT_READ_CYCLES)) begin
+      count_age <= count_age + 3'd1;
+    end
+  end
+
+  // Counter reads take no enqueue slot, so the copy pipeline alone sets
+  // their response time, whatever the traffic
+  a_count_read_bound :
+  assert property (count_open && (count_age == COUNT_READ_CYCLES) |-> s_axil_rvalid);
 
 endmodule
 
