@@ -1,0 +1,895 @@
+// ============================================================================
+// jf_shp_pieo.v : PIEO list of the shaper
+// ============================================================================
+
+module jf_shp_pieo (
+    clk,
+    rst_n,
+    time_ns,
+    sched_op_valid,
+    sched_op_kind,
+    sched_op_entry,
+    flush_slot_valid,
+    flush_slot_queue,
+    flush_slot_gen,
+    pieo_op_ready,
+    pieo_any_elig,
+    pieo_pop_warn,
+    pieo_ext_valid,
+    pieo_ext_found,
+    pieo_ext_entry,
+    pieo_ext_time,
+    pieo_ev_valid,
+    pieo_ev_seen,
+    pieo_ev_pass_start,
+    pieo_ev_pass_end,
+    pieo_ev_removed,
+    pieo_count
+);
+
+  `include "jf_shp_params.vh"
+  `include "jf_shp_defs.vh"
+
+  // ==========================================================================
+  // Geometry
+  // ==========================================================================
+
+  // verilog_format: off
+  localparam integer N      = JF_SHP_ROWS;
+  localparam integer E      = JF_SHP_ROW_ENTRIES;
+  localparam integer EW     = JF_SHP_ENT_W;
+  localparam integer XW     = JF_SHP_ROW_W;
+  localparam integer RW     = JF_SHP_ROW_AW;
+  localparam integer CW     = JF_SHP_ROW_COUNT_W;
+  localparam integer PW     = JF_SHP_POS_W;
+  localparam integer TW     = JF_SHP_ETIME_W;
+  localparam integer KW     = JF_SHP_RANK_W;
+  localparam integer QW     = JF_SHP_QUEUE_AW;
+  localparam integer GW     = JF_SHP_GEN_W;
+  localparam integer SL     = JF_SHP_FLUSH_SLOTS;
+  localparam integer LW     = JF_SHP_QCOUNT_W;
+  localparam integer OW     = JF_SHP_OP_W;
+  localparam integer RANK   = JF_SHP_ENT_RANK_LSB;
+  localparam integer ELIG   = JF_SHP_ENT_ELIG_LSB;
+  localparam integer GEN    = JF_SHP_ENT_GEN_LSB;
+  localparam integer LAG    = JF_SHP_LAG_BIT;
+  localparam integer WAIT_W = 2;
+  // verilog_format: on
+
+  // verilog_format: off
+  localparam integer PAIR_LIMIT = E + 1;
+  localparam integer LAST_INDEX = N - 1;
+  localparam integer WAIT_COUNT = JF_SHP_OP_INTERVAL - 2;
+  // verilog_format: on
+
+  localparam [CW-1:0] FULL = E[CW-1:0];
+  localparam [CW:0] PAIR_MAX = PAIR_LIMIT[CW:0];
+  localparam [RW-1:0] LAST_ROW = LAST_INDEX[RW-1:0];
+  localparam [WAIT_W-1:0] OP_WAIT = WAIT_COUNT[WAIT_W-1:0];
+  localparam [TW-1:0] LAG_SPAN = 1 << LAG;
+  localparam [E-1:0] LAST_ENTRY = 1 << (E - 1);
+  localparam [N-1:0] FIRST_POS = 1;
+
+  // verilog_format: off
+  input  wire              clk;
+  input  wire              rst_n;
+  input  wire [TW-1:0]     time_ns;
+  input  wire              sched_op_valid;
+  input  wire [OW-1:0]     sched_op_kind;
+  input  wire [EW-1:0]     sched_op_entry;
+  input  wire [SL-1:0]     flush_slot_valid;
+  input  wire [SL*QW-1:0]  flush_slot_queue;
+  input  wire [SL*GW-1:0]  flush_slot_gen;
+  output wire              pieo_op_ready;
+  output wire              pieo_any_elig;
+  output wire              pieo_pop_warn;
+  output wire              pieo_ext_valid;
+  output wire              pieo_ext_found;
+  output wire [EW-1:0]     pieo_ext_entry;
+  output wire [TW-1:0]     pieo_ext_time;
+  output wire              pieo_ev_valid;
+  output wire [SL-1:0]     pieo_ev_seen;
+  output wire              pieo_ev_pass_start;
+  output wire              pieo_ev_pass_end;
+  output wire              pieo_ev_removed;
+  output wire [LW-1:0]     pieo_count;
+  // verilog_format: on
+
+  // Bit i set when a bit below i is set, in log depth
+  function [E-1:0] below_e;
+    input [E-1:0] bits;
+    integer step;
+    begin
+      below_e = bits << 1;
+      for (step = 1; step < E; step = step * 2) begin
+        below_e = below_e | (below_e << step);
+      end
+    end
+  endfunction
+
+  function [N-1:0] below_n;
+    input [N-1:0] bits;
+    integer step;
+    begin
+      below_n = bits << 1;
+      for (step = 1; step < N; step = step * 2) begin
+        below_n = below_n | (below_n << step);
+      end
+    end
+  endfunction
+
+  function [RW-1:0] encode_n;
+    input [N-1:0] onehot;
+    integer pos;
+    begin
+      encode_n = {RW{1'b0}};
+      for (pos = 0; pos < N; pos = pos + 1) begin
+        encode_n = encode_n | ({RW{onehot[pos]}} & pos[RW-1:0]);
+      end
+    end
+  endfunction
+
+  // Entry with its eligibility time replaced
+  function [EW-1:0] with_time;
+    input [EW-1:0] entry;
+    input [TW-1:0] value;
+    begin
+      with_time = entry;
+      with_time[ELIG+:TW] = value;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Op intake
+  // ==========================================================================
+
+  reg               op_ready_q;
+  reg  [WAIT_W-1:0] op_wait_q;
+  reg  [    TW-1:0] time_q;
+  reg  [    RW-1:0] scrub_row_q;
+  reg               valid_s1;
+  reg               valid_s2;
+  reg               valid_s3;
+  reg               valid_s4;
+  reg               valid_s5;
+  reg               valid_s6;
+  reg  [    OW-1:0] kind_s1;
+  reg  [    TW-1:0] time_s1;
+  reg               pass_start_s1;
+  reg               pass_end_s1;
+  reg  [    EW-1:0] entry_x_s1;
+
+  wire              op_take = sched_op_valid && op_ready_q;
+  wire              op_scrub = sched_op_kind == JF_SHP_OP_SCRUB;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_ready_q    <= 1'b0;
+      op_wait_q     <= {WAIT_W{1'b0}};
+      time_q        <= {TW{1'b0}};
+      scrub_row_q   <= {RW{1'b0}};
+      valid_s1      <= 1'b0;
+      valid_s2      <= 1'b0;
+      valid_s3      <= 1'b0;
+      valid_s4      <= 1'b0;
+      valid_s5      <= 1'b0;
+      valid_s6      <= 1'b0;
+      kind_s1       <= JF_SHP_OP_NONE;
+      time_s1       <= {TW{1'b0}};
+      pass_start_s1 <= 1'b0;
+      pass_end_s1   <= 1'b0;
+    end else begin
+      op_ready_q <= !op_take && (op_wait_q == {WAIT_W{1'b0}});
+      if (op_take) begin
+        op_wait_q <= OP_WAIT;
+      end else if (op_wait_q != {WAIT_W{1'b0}}) begin
+        op_wait_q <= op_wait_q - 1'b1;
+      end
+      time_q   <= time_ns;
+      valid_s1 <= op_take;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+      valid_s6 <= valid_s5;
+      if (op_take) begin
+        kind_s1       <= sched_op_kind;
+        time_s1       <= time_q;
+        pass_start_s1 <= op_scrub && (scrub_row_q == {RW{1'b0}});
+        pass_end_s1   <= op_scrub && (scrub_row_q == LAST_ROW);
+      end
+      if (op_take && op_scrub) begin
+        scrub_row_q <= scrub_row_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_take) begin
+      entry_x_s1 <= sched_op_entry;
+    end
+  end
+
+  assign pieo_op_ready = op_ready_q;
+
+  // ==========================================================================
+  // Pointer array and S0 select
+  // ==========================================================================
+
+  wire [ N-1:0] tgt_s1;
+  wire          found_s1;
+  wire          empty_s1;
+  wire          has_next_s1;
+  wire          has_prev_s1;
+  wire [RW-1:0] row_tgt_s1;
+  wire [RW-1:0] row_next_s1;
+  wire [RW-1:0] row_prev_s1;
+  wire [CW-1:0] count_tgt_s1;
+  wire [CW-1:0] count_next_s1;
+  wire [CW-1:0] count_prev_s1;
+  wire [TW-1:0] peek_time;
+  wire [ N-1:0] upd_a_sel;
+  wire [ N-1:0] upd_b_sel;
+  wire [ N-1:0] upd_ins;
+  wire [ N-1:0] upd_del;
+  wire [ N-1:0] land_a_sel;
+  wire [ N-1:0] land_b_sel;
+  wire [ N-1:0] peek_sel;
+  wire [RW-1:0] row_a_new;
+  wire [CW-1:0] count_a_new;
+  wire [KW-1:0] rank_a_new;
+  wire          left_a_new;
+  wire [RW-1:0] row_b_new;
+  wire [CW-1:0] count_b_new;
+  wire [KW-1:0] rank_b_new;
+  wire          left_b_new;
+  wire [TW-1:0] min_a_s6;
+  reg  [TW-1:0] min_b_s5;
+
+  jf_shp_pieo_ptr u_ptr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_t       (time_q),
+      .op_take      (op_take),
+      .op_kind      (sched_op_kind),
+      .op_rank      (sched_op_entry[RANK+:KW]),
+      .scrub_row    (scrub_row_q),
+      .upd_a_sel    (upd_a_sel),
+      .upd_a_row    (row_a_new),
+      .upd_a_count  (count_a_new),
+      .upd_a_rank   (rank_a_new),
+      .upd_a_left   (left_a_new),
+      .upd_b_sel    (upd_b_sel),
+      .upd_b_row    (row_b_new),
+      .upd_b_count  (count_b_new),
+      .upd_b_rank   (rank_b_new),
+      .upd_b_left   (left_b_new),
+      .upd_ins      (upd_ins),
+      .upd_del      (upd_del),
+      .land_a_sel   (land_a_sel),
+      .land_a_time  (min_a_s6),
+      .land_b_sel   (land_b_sel),
+      .land_b_time  (min_b_s5),
+      .peek_sel     (peek_sel),
+      .peek_time    (peek_time),
+      .tgt_s1       (tgt_s1),
+      .found_s1     (found_s1),
+      .empty_s1     (empty_s1),
+      .has_next_s1  (has_next_s1),
+      .has_prev_s1  (has_prev_s1),
+      .row_tgt_s1   (row_tgt_s1),
+      .row_next_s1  (row_next_s1),
+      .row_prev_s1  (row_prev_s1),
+      .count_tgt_s1 (count_tgt_s1),
+      .count_next_s1(count_next_s1),
+      .count_prev_s1(count_prev_s1),
+      .any_elig     (pieo_any_elig)
+  );
+
+  // ==========================================================================
+  // S1: neighbour, pool row, new entry
+  // ==========================================================================
+
+  wire is_insert_s1 = kind_s1 == JF_SHP_OP_INSERT;
+  wire is_extract_s1 = kind_s1 == JF_SHP_OP_EXTRACT;
+  wire is_scrub_s1 = kind_s1 == JF_SHP_OP_SCRUB;
+  wire remove_op_s1 = (is_extract_s1 || is_scrub_s1) && found_s1;
+  wire full_s1 = count_tgt_s1 == FULL;
+  wire room_next_s1 = has_next_s1 && (count_next_s1 != FULL);
+  wire [CW:0] pair_next_s1 = {1'b0, count_tgt_s1} + {1'b0, count_next_s1};
+  wire [CW:0] pair_prev_s1 = {1'b0, count_prev_s1} + {1'b0, count_tgt_s1};
+
+  // Before a removal every pair holds more than a row, so only a pair of
+  // exactly one row plus one can merge. The next sublist is tried first.
+  wire merge_next_ok_s1 = remove_op_s1 && has_next_s1 && (pair_next_s1 <= PAIR_MAX);
+  wire merge_prev_ok_s1 = remove_op_s1 && !merge_next_ok_s1 && has_prev_s1 &&
+      (pair_prev_s1 <= PAIR_MAX);
+
+  wire ins_empty_s1 = is_insert_s1 && empty_s1;
+  wire ins_plain_s1 = is_insert_s1 && !empty_s1 && !full_s1;
+  wire ins_pass_s1 = is_insert_s1 && !empty_s1 && full_s1 && room_next_s1;
+  wire ins_new_s1 = is_insert_s1 && !empty_s1 && full_s1 && !room_next_s1;
+  wire use_next_s1 = ins_pass_s1 || merge_next_ok_s1;
+  wire read_b_s1 = use_next_s1 || merge_prev_ok_s1;
+  wire [CW-1:0] count_b_s1 = use_next_s1 ? count_next_s1 : count_prev_s1;
+
+  // Free row pool
+  reg [N-1:0] pool_q;
+  wire [N-1:0] pool_pick = pool_q & ~below_n(pool_q);
+
+  // Time clamp value and the new entry's compares
+  wire [TW-1:0] clamp_s1 = time_s1 - LAG_SPAN;
+  wire [TW-1:0] x_time = entry_x_s1[ELIG+:TW];
+  wire [TW-1:0] x_past = time_s1 - x_time;
+  wire x_elig_s1 = !x_past[TW-1];
+  wire x_lag_s1 = x_elig_s1 && (|x_past[TW-2:LAG]);
+  wire [SL-1:0] x_match_s1;
+
+  genvar i;
+  genvar s;
+  generate
+    for (s = 0; s < SL; s = s + 1) begin : g_x_match
+      assign x_match_s1[s] = flush_slot_valid[s] &&
+          (entry_x_s1[JF_SHP_ENT_QUEUE_LSB+:QW] == flush_slot_queue[s*QW+:QW]) &&
+          (entry_x_s1[GEN+:GW] == flush_slot_gen[s*GW+:GW]);
+    end
+  endgenerate
+
+  wire [E-1:0] a_valid_s1;
+  wire [E-1:0] b_valid_s1;
+
+  generate
+    for (i = 0; i < E; i = i + 1) begin : g_valid
+      localparam [CW-1:0] POS = i;
+      assign a_valid_s1[i] = count_tgt_s1 > POS;
+      assign b_valid_s1[i] = count_b_s1 > POS;
+    end
+  endgenerate
+
+  // Write registers of the op before, for the read bypass
+  reg          wr1_en_q;
+  reg          wr2_en_q;
+  reg [RW-1:0] wr1_row_q;
+  reg [RW-1:0] wr2_row_q;
+  reg [XW-1:0] wr1_data_q;
+  reg [XW-1:0] wr2_data_q;
+
+  reg          ins_empty_s2;
+  reg          ins_plain_s2;
+  reg          ins_pass_s2;
+  reg          ins_new_s2;
+  reg          remove_op_s2;
+  reg          merge_next_ok_s2;
+  reg          merge_prev_ok_s2;
+  reg          use_next_s2;
+  reg          read_b_s2;
+  reg [RW-1:0] row_b_s2;
+  reg [CW-1:0] count_b_s2;
+  reg [ N-1:0] pool_pick_s2;
+  reg [RW-1:0] pool_row_s2;
+  reg [ E-1:0] a_valid_s2;
+  reg [ E-1:0] b_valid_s2;
+  reg          bypass_a1_s2;
+  reg          bypass_a2_s2;
+  reg          x_elig_s2;
+  reg [SL-1:0] x_match_s2;
+  reg [EW-1:0] entry_x_s2;
+  reg          pop_warn_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ins_empty_s2     <= 1'b0;
+      ins_plain_s2     <= 1'b0;
+      ins_pass_s2      <= 1'b0;
+      ins_new_s2       <= 1'b0;
+      remove_op_s2     <= 1'b0;
+      merge_next_ok_s2 <= 1'b0;
+      merge_prev_ok_s2 <= 1'b0;
+      use_next_s2      <= 1'b0;
+      read_b_s2        <= 1'b0;
+      row_b_s2         <= {RW{1'b0}};
+      count_b_s2       <= {CW{1'b0}};
+      pool_pick_s2     <= {N{1'b0}};
+      pool_row_s2      <= {RW{1'b0}};
+      a_valid_s2       <= {E{1'b0}};
+      b_valid_s2       <= {E{1'b0}};
+      bypass_a1_s2     <= 1'b0;
+      bypass_a2_s2     <= 1'b0;
+      x_elig_s2        <= 1'b0;
+      x_match_s2       <= {SL{1'b0}};
+      pop_warn_q       <= 1'b0;
+    end else begin
+      if (valid_s1) begin
+        ins_empty_s2     <= ins_empty_s1;
+        ins_plain_s2     <= ins_plain_s1;
+        ins_pass_s2      <= ins_pass_s1;
+        ins_new_s2       <= ins_new_s1;
+        remove_op_s2     <= remove_op_s1;
+        merge_next_ok_s2 <= merge_next_ok_s1;
+        merge_prev_ok_s2 <= merge_prev_ok_s1;
+        use_next_s2      <= use_next_s1;
+        read_b_s2        <= read_b_s1;
+        row_b_s2         <= use_next_s1 ? row_next_s1 : row_prev_s1;
+        count_b_s2       <= count_b_s1;
+        pool_pick_s2     <= pool_pick;
+        pool_row_s2      <= encode_n(pool_pick);
+        a_valid_s2       <= a_valid_s1;
+        b_valid_s2       <= b_valid_s1;
+        bypass_a1_s2     <= wr1_en_q && (wr1_row_q == row_tgt_s1);
+        bypass_a2_s2     <= wr2_en_q && (wr2_row_q == row_tgt_s1);
+        x_elig_s2        <= x_elig_s1;
+        x_match_s2       <= x_match_s1;
+      end
+      pop_warn_q <= valid_s1 && is_extract_s1 && found_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s1) begin
+      entry_x_s2 <= with_time(entry_x_s1, x_lag_s1 ? clamp_s1 : x_time);
+    end
+  end
+
+  assign pieo_pop_warn = pop_warn_q;
+
+  // ==========================================================================
+  // Sublist RAM
+  // ==========================================================================
+
+  // Row A is read in S1 and row B in S2. Both reads meet the S5 and S6
+  // writes of the op before, which the RAM would return old, so the write
+  // registers stand in for the RAM on an address match.
+  wire          ram_rd_en = valid_s1 || (valid_s2 && read_b_s2);
+  wire [RW-1:0] ram_rd_row = valid_s2 ? row_b_s2 : row_tgt_s1;
+  wire          ram_wr_en = (valid_s5 && wr1_en_q) || (valid_s6 && wr2_en_q);
+  wire [RW-1:0] ram_wr_row = valid_s6 ? wr2_row_q : wr1_row_q;
+  wire [XW-1:0] ram_wr_data = valid_s6 ? wr2_data_q : wr1_data_q;
+  wire [XW-1:0] ram_rd_data;
+
+  jf_ram_1r1w #(
+      .DEPTH (N),
+      .WIDTH (XW),
+      .ADDR_W(RW)
+  ) u_rows (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_row),
+      .wr_data(ram_wr_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_row),
+      .rd_data(ram_rd_data)
+  );
+
+  // ==========================================================================
+  // S2: row A compares
+  // ==========================================================================
+
+  wire [XW-1:0] row_a_s2 = bypass_a1_s2 ? wr1_data_q : bypass_a2_s2 ? wr2_data_q : ram_rd_data;
+  wire [E-1:0] elig_a_s2;
+  wire [E-1:0] lag_a_s2;
+  wire [E*SL-1:0] match_a_s2;
+  wire [E-1:0] keep_a_s2;
+  wire [XW-1:0] row_a_clamped_s2;
+
+  jf_shp_pieo_scan u_scan_a (
+      .time_t    (time_s1),
+      .row_data  (row_a_s2),
+      .row_valid (a_valid_s2),
+      .slot_valid(flush_slot_valid),
+      .slot_queue(flush_slot_queue),
+      .slot_gen  (flush_slot_gen),
+      .elig      (elig_a_s2),
+      .lag       (lag_a_s2),
+      .match     (match_a_s2)
+  );
+
+  generate
+    for (i = 0; i < E; i = i + 1) begin : g_row_a
+      wire [EW-1:0] entry = row_a_s2[i*EW+:EW];
+      assign keep_a_s2[i] = a_valid_s2[i] && (entry[RANK+:KW] <= entry_x_s1[RANK+:KW]);
+      assign row_a_clamped_s2[i*EW+:EW] = with_time(
+          entry, lag_a_s2[i] ? clamp_s1 : entry[ELIG+:TW]
+      );
+    end
+  endgenerate
+
+  reg [XW-1:0] row_a_s3;
+  reg [E-1:0] elig_a_s3;
+  reg [E*SL-1:0] match_a_s3;
+  reg [E-1:0] keep_a_s3;
+  reg bypass_b1_s3;
+  reg bypass_b2_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elig_a_s3    <= {E{1'b0}};
+      match_a_s3   <= {(E * SL) {1'b0}};
+      keep_a_s3    <= {E{1'b0}};
+      bypass_b1_s3 <= 1'b0;
+      bypass_b2_s3 <= 1'b0;
+    end else if (valid_s2) begin
+      elig_a_s3    <= elig_a_s2;
+      match_a_s3   <= match_a_s2;
+      keep_a_s3    <= keep_a_s2;
+      bypass_b1_s3 <= wr1_en_q && (wr1_row_q == row_b_s2);
+      bypass_b2_s3 <= wr2_en_q && (wr2_row_q == row_b_s2);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s2) begin
+      row_a_s3 <= row_a_clamped_s2;
+    end
+  end
+
+  // ==========================================================================
+  // S3: positions, summaries and pointer-array update
+  // ==========================================================================
+
+  // Row B stays on the RAM output until the next op reads in its S1
+  wire [XW-1:0] row_b_s3 = bypass_b1_s3 ? wr1_data_q : bypass_b2_s3 ? wr2_data_q : ram_rd_data;
+  wire [E-1:0] elig_b_s3;
+  wire [E-1:0] lag_b_s3;
+  wire [E*SL-1:0] match_b_s3;
+
+  jf_shp_pieo_scan u_scan_b (
+      .time_t    (time_s1),
+      .row_data  (row_b_s3),
+      .row_valid (b_valid_s2),
+      .slot_valid(flush_slot_valid),
+      .slot_queue(flush_slot_queue),
+      .slot_gen  (flush_slot_gen),
+      .elig      (elig_b_s3),
+      .lag       (lag_b_s3),
+      .match     (match_b_s3)
+  );
+
+  // Removal position: first eligible entry, or first flushed entry
+  wire [E-1:0] first_elig = elig_a_s3 & ~below_e(elig_a_s3);
+  wire [E-1:0] match_any;
+  wire [E-1:0] first_flush = match_any & ~below_e(match_any);
+  wire [E-1:0] remove_at = !remove_op_s2 ? {E{1'b0}} : is_extract_s1 ? first_elig : first_flush;
+  wire removed = |remove_at;
+
+  wire drop = removed && (count_tgt_s1 == {{(CW - 1) {1'b0}}, 1'b1});
+  wire merge_next = removed && !drop && merge_next_ok_s2;
+  wire merge_prev = removed && !drop && merge_prev_ok_s2;
+  wire merge = merge_next || merge_prev;
+  wire ins_full = ins_pass_s2 || ins_new_s2;
+  wire pass_x = ins_full && keep_a_s3[E-1];
+  wire x_stays = is_insert_s1 && !pass_x;
+  wire write_a = (is_insert_s1 || remove_op_s2) && !drop;
+  wire write_b = ins_full;
+  wire any_b = |elig_b_s3;
+
+  // Flush slots seen in the rows written
+  wire [SL-1:0] seen_a;
+  wire [SL-1:0] seen_b;
+
+  generate
+    for (i = 0; i < E; i = i + 1) begin : g_match_any
+      assign match_any[i] = |match_a_s3[i*SL+:SL];
+    end
+    for (s = 0; s < SL; s = s + 1) begin : g_seen
+      wire [E-1:0] column_a;
+      wire [E-1:0] column_b;
+      for (i = 0; i < E; i = i + 1) begin : g_column
+        assign column_a[i] = match_a_s3[i*SL+s];
+        assign column_b[i] = match_b_s3[i*SL+s];
+      end
+      assign seen_a[s] = |(column_a & ~remove_at);
+      assign seen_b[s] = |column_b;
+    end
+  endgenerate
+
+  wire [SL-1:0] seen = seen_a | ({SL{merge || ins_pass_s2}} & seen_b) |
+      ({SL{is_insert_s1}} & x_match_s2);
+
+  // Summary of the row written in S5
+  wire [KW-1:0] passed_rank = pass_x ? entry_x_s2[RANK+:KW] : row_a_s3[XW-EW+RANK+:KW];
+  wire [TW-1:0] passed_time = pass_x ? entry_x_s2[ELIG+:TW] : row_a_s3[XW-EW+ELIG+:TW];
+  wire passed_elig = pass_x ? x_elig_s2 : elig_a_s3[E-1];
+  wire [KW-1:0] first_rank_a = row_a_s3[RANK+:KW];
+  wire [KW-1:0] second_rank_a = row_a_s3[EW+RANK+:KW];
+  wire [KW-1:0] first_rank_b = row_b_s3[RANK+:KW];
+  wire [E-1:0] lost = removed ? remove_at : (ins_full && !pass_x) ? LAST_ENTRY : {E{1'b0}};
+
+  reg [CW-1:0] count_a_sum;
+  always @* begin
+    if (ins_plain_s2 || ins_empty_s2) begin
+      count_a_sum = count_tgt_s1 + 1'b1;
+    end else if (merge) begin
+      count_a_sum = count_tgt_s1 - 1'b1 + count_b_s2;
+    end else if (removed) begin
+      count_a_sum = count_tgt_s1 - 1'b1;
+    end else begin
+      count_a_sum = count_tgt_s1;
+    end
+  end
+
+  assign row_a_new = merge_prev ? row_b_s2 : ins_empty_s2 ? pool_row_s2 : row_tgt_s1;
+  assign count_a_new = count_a_sum;
+  assign rank_a_new = is_insert_s1 ? (keep_a_s3[0] ? first_rank_a : entry_x_s2[RANK+:KW]) :
+      merge_prev ? first_rank_b : remove_at[0] ? second_rank_a : first_rank_a;
+  assign left_a_new = (|(elig_a_s3 & ~lost)) || (x_stays && x_elig_s2) || (merge && any_b);
+
+  // Summary of the row written in S6
+  assign row_b_new = ins_new_s2 ? pool_row_s2 : row_b_s2;
+  assign count_b_new = ins_pass_s2 ? count_b_s2 + 1'b1 : {{(CW - 1) {1'b0}}, 1'b1};
+  assign rank_b_new = passed_rank;
+  assign left_b_new = passed_elig || (ins_pass_s2 && any_b);
+
+  // Positions, after the shift of a new or dropped sublist
+  wire [N-1:0] next_sel = tgt_s1 << 1;
+  wire [N-1:0] prev_sel = tgt_s1 >> 1;
+
+  assign upd_a_sel = !(valid_s3 && write_a) ? {N{1'b0}} : merge_prev ? prev_sel : tgt_s1;
+  assign upd_b_sel = !(valid_s3 && write_b) ? {N{1'b0}} : next_sel;
+  assign upd_ins = !valid_s3 ? {N{1'b0}} : ins_new_s2 ? next_sel :
+      ins_empty_s2 ? FIRST_POS : {N{1'b0}};
+  assign upd_del = !valid_s3 ? {N{1'b0}} : merge_next ? next_sel :
+      (merge_prev || drop) ? tgt_s1 : {N{1'b0}};
+  assign peek_sel = use_next_s2 ? next_sel : prev_sel;
+
+  // Smallest time of row B, clamped like its entries
+  wire [TW-1:0] peek_past = time_s1 - peek_time;
+  wire peek_lag = !peek_past[TW-1] && (|peek_past[TW-2:LAG]);
+  wire [TW-1:0] peek_clamped = peek_lag ? clamp_s1 : peek_time;
+
+  // Pool and list count
+  reg [LW-1:0] count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_q  <= {N{1'b1}};
+      count_q <= {LW{1'b0}};
+    end else if (valid_s3) begin
+      if (ins_new_s2 || ins_empty_s2) begin
+        pool_q <= pool_q & ~pool_pick_s2;
+      end else if (merge_next) begin
+        pool_q <= pool_q | (FIRST_POS << row_b_s2);
+      end else if (merge_prev || drop) begin
+        pool_q <= pool_q | (FIRST_POS << row_tgt_s1);
+      end
+      if (is_insert_s1) begin
+        count_q <= count_q + 1'b1;
+      end else if (removed) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  assign pieo_count = count_q;
+
+  // ==========================================================================
+  // S3: controls of the write data and the time tree
+  // ==========================================================================
+
+  wire [E-1:0] keep_below_removal = ~(remove_at | below_e(remove_at));
+  wire [E-1:0] new_at = ~keep_a_s3 & {keep_a_s3[E-2:0], 1'b1};
+  wire [E-1:0] new_slot = ~a_valid_s2 & {a_valid_s2[E-2:0], 1'b1};
+  wire [PW-1:0] shift = merge_next ? count_tgt_s1[PW-1:0] - 1'b1 : count_b_s2[PW-1:0];
+  wire [E-1:0] shift_at = {{(E - 1) {1'b0}}, 1'b1} << shift;
+  wire [E-1:0] first_part = merge ? ~(shift_at | below_e(shift_at)) : {E{1'b1}};
+
+  // The substituted leaf stands for the new entry, or for the whole merged
+  // neighbour by its clamped smallest time
+  wire [E-1:0] sub_at = (ins_plain_s2 || ins_empty_s2) ? new_slot :
+      (ins_full && !pass_x) ? LAST_ENTRY : merge ? remove_at : {E{1'b0}};
+  wire [TW-1:0] sub_time = merge ? peek_clamped : entry_x_s2[ELIG+:TW];
+  wire [E-1:0] leaf_valid = (a_valid_s2 & ~remove_at) | sub_at;
+  wire [E*TW-1:0] leaf_time;
+
+  generate
+    for (i = 0; i < E; i = i + 1) begin : g_leaf
+      assign leaf_time[i*TW+:TW] = sub_at[i] ? sub_time : row_a_s3[i*EW+ELIG+:TW];
+    end
+  endgenerate
+
+  reg [E-1:0] a_keep_s4;
+  reg [E-1:0] a_up_s4;
+  reg [E-1:0] a_down_s4;
+  reg [E-1:0] a_new_s4;
+  reg b_first_s4;
+  reg [E-1:0] first_part_s4;
+  reg [PW-1:0] shift_s4;
+  reg pass_x_s4;
+  reg [E-1:0] lag_b_s4;
+  reg write_a_s4;
+  reg write_b_s4;
+  reg [RW-1:0] row_a_s4;
+  reg [RW-1:0] row_b_s4;
+  reg [N-1:0] land_a_s4;
+  reg [N-1:0] land_b_s4;
+  reg ins_pass_s4;
+  reg [TW-1:0] passed_time_s4;
+  reg [TW-1:0] peek_time_s4;
+  reg [E*TW-1:0] leaf_time_s4;
+  reg [E-1:0] leaf_valid_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_keep_s4     <= {E{1'b0}};
+      a_up_s4       <= {E{1'b0}};
+      a_down_s4     <= {E{1'b0}};
+      a_new_s4      <= {E{1'b0}};
+      b_first_s4    <= 1'b0;
+      first_part_s4 <= {E{1'b0}};
+      shift_s4      <= {PW{1'b0}};
+      pass_x_s4     <= 1'b0;
+      lag_b_s4      <= {E{1'b0}};
+      write_a_s4    <= 1'b0;
+      write_b_s4    <= 1'b0;
+      row_a_s4      <= {RW{1'b0}};
+      row_b_s4      <= {RW{1'b0}};
+      land_a_s4     <= {N{1'b0}};
+      land_b_s4     <= {N{1'b0}};
+      ins_pass_s4   <= 1'b0;
+    end else if (valid_s3) begin
+      if (is_insert_s1) begin
+        a_keep_s4 <= keep_a_s3;
+        a_up_s4   <= {E{1'b0}};
+        a_down_s4 <= ~keep_a_s3 & ~new_at;
+        a_new_s4  <= new_at;
+      end else if (removed) begin
+        a_keep_s4 <= keep_below_removal;
+        a_up_s4   <= ~keep_below_removal;
+        a_down_s4 <= {E{1'b0}};
+        a_new_s4  <= {E{1'b0}};
+      end else begin
+        a_keep_s4 <= {E{1'b1}};
+        a_up_s4   <= {E{1'b0}};
+        a_down_s4 <= {E{1'b0}};
+        a_new_s4  <= {E{1'b0}};
+      end
+      b_first_s4    <= merge_prev;
+      first_part_s4 <= first_part;
+      shift_s4      <= shift;
+      pass_x_s4     <= pass_x;
+      lag_b_s4      <= lag_b_s3;
+      write_a_s4    <= write_a;
+      write_b_s4    <= write_b;
+      row_a_s4      <= row_a_new;
+      row_b_s4      <= row_b_new;
+      land_a_s4     <= upd_a_sel;
+      land_b_s4     <= upd_b_sel;
+      ins_pass_s4   <= ins_pass_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s3) begin
+      passed_time_s4 <= passed_time;
+      peek_time_s4   <= peek_clamped;
+      leaf_time_s4   <= leaf_time;
+      leaf_valid_s4  <= leaf_valid;
+    end
+  end
+
+  // ==========================================================================
+  // S4: write data
+  // ==========================================================================
+
+  wire [XW-1:0] row_main;
+  wire [XW-1:0] row_pass;
+
+  jf_shp_pieo_build u_build (
+      .row_a     (row_a_s3),
+      .entry_x   (entry_x_s2),
+      .row_b     (row_b_s3),
+      .lag_b     (lag_b_s4),
+      .clamp_time(clamp_s1),
+      .a_keep    (a_keep_s4),
+      .a_up      (a_up_s4),
+      .a_down    (a_down_s4),
+      .a_new     (a_new_s4),
+      .b_first   (b_first_s4),
+      .first_part(first_part_s4),
+      .shift     (shift_s4),
+      .pass_x    (pass_x_s4),
+      .row_main  (row_main),
+      .row_pass  (row_pass)
+  );
+
+  // Smallest time of the row that receives the passed-on entry
+  wire [TW-1:0] peek_ahead = passed_time_s4 - peek_time_s4;
+  wire [TW-1:0] min_b_s4 = (ins_pass_s4 && !peek_ahead[TW-1]) ? peek_time_s4 : passed_time_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr1_en_q  <= 1'b0;
+      wr2_en_q  <= 1'b0;
+      wr1_row_q <= {RW{1'b0}};
+      wr2_row_q <= {RW{1'b0}};
+    end else if (valid_s4) begin
+      wr1_en_q  <= write_a_s4;
+      wr2_en_q  <= write_b_s4;
+      wr1_row_q <= row_a_s4;
+      wr2_row_q <= row_b_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s4) begin
+      wr1_data_q <= row_main;
+      wr2_data_q <= row_pass;
+      min_b_s5   <= min_b_s4;
+    end
+  end
+
+  // ==========================================================================
+  // S4 to S6: smallest eligibility time
+  // ==========================================================================
+
+  jf_shp_pieo_emin u_emin (
+      .clk       (clk),
+      .leaf_time (leaf_time_s4),
+      .leaf_valid(leaf_valid_s4),
+      .min_time  (min_a_s6)
+  );
+
+  assign land_a_sel = valid_s6 ? land_a_s4 : {N{1'b0}};
+  assign land_b_sel = valid_s6 ? land_b_s4 : {N{1'b0}};
+
+  // ==========================================================================
+  // Results and events, in S4
+  // ==========================================================================
+
+  wire [EW-1:0] taken_entry;
+
+  jf_or_mux #(
+      .WIDTH(EW),
+      .WAYS (E)
+  ) u_taken_mux (
+      .in_data (row_a_s3),
+      .select  (first_elig),
+      .out_data(taken_entry)
+  );
+
+  reg          ext_valid_q;
+  reg          ext_found_q;
+  reg [EW-1:0] ext_entry_q;
+  reg [TW-1:0] ext_time_q;
+  reg          ev_valid_q;
+  reg [SL-1:0] ev_seen_q;
+  reg          ev_pass_start_q;
+  reg          ev_pass_end_q;
+  reg          ev_removed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ext_valid_q     <= 1'b0;
+      ext_found_q     <= 1'b0;
+      ext_entry_q     <= {EW{1'b0}};
+      ext_time_q      <= {TW{1'b0}};
+      ev_valid_q      <= 1'b0;
+      ev_seen_q       <= {SL{1'b0}};
+      ev_pass_start_q <= 1'b0;
+      ev_pass_end_q   <= 1'b0;
+      ev_removed_q    <= 1'b0;
+    end else begin
+      ext_valid_q     <= valid_s3 && is_extract_s1;
+      ext_found_q     <= valid_s3 && is_extract_s1 && removed;
+      ev_valid_q      <= valid_s3;
+      ev_seen_q       <= valid_s3 ? seen : {SL{1'b0}};
+      ev_pass_start_q <= valid_s3 && pass_start_s1;
+      ev_pass_end_q   <= valid_s3 && pass_end_s1;
+      ev_removed_q    <= valid_s3 && is_scrub_s1 && removed;
+      if (valid_s3 && is_extract_s1) begin
+        ext_entry_q <= taken_entry;
+        ext_time_q  <= time_s1;
+      end
+    end
+  end
+
+  assign pieo_ext_valid     = ext_valid_q;
+  assign pieo_ext_found     = ext_found_q;
+  assign pieo_ext_entry     = ext_entry_q;
+  assign pieo_ext_time      = ext_time_q;
+  assign pieo_ev_valid      = ev_valid_q;
+  assign pieo_ev_seen       = ev_seen_q;
+  assign pieo_ev_pass_start = ev_pass_start_q;
+  assign pieo_ev_pass_end   = ev_pass_end_q;
+  assign pieo_ev_removed    = ev_removed_q;
+
+endmodule
