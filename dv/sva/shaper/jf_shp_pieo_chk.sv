@@ -249,14 +249,17 @@ module jf_shp_pieo_chk (
   // Ops and results
   // ==========================================================================
 
+  // Cycles since the last op, counted from reset
+  logic [1:0] since_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_take_q <= 2'd3;
+    else if (op_take) since_take_q <= 2'd0;
+    else if (since_take_q != 2'd3) since_take_q <= since_take_q + 2'd1;
+  end
+
   op_interval :
-  assert property (@(posedge clk) disable iff (!rst_n) op_take |-> !$past(
-      op_take, 1
-  ) && !$past(
-      op_take, 2
-  ) && !$past(
-      op_take, 3
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) op_take |-> since_take_q == 2'd3);
 
   extract_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
