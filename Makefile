@@ -14,11 +14,16 @@ TOP            := jf_pifo_top
 RTL_F_FULL     ?= rtl/jf_pifo.f
 RTL_F_SMALL    ?= rtl/jf_pifo_small.f
 SMALL_DEFINE   := JF_CFG_SMALL
+SHP_TOP        := jf_shp_top
+SHP_F_FULL     := rtl/shaper/jf_shp.f
+SHP_F_SMALL    := rtl/shaper/jf_shp_small.f
+SHP_SMALL_DEF  := JF_SHP_CFG_SMALL
 MACRO_DEFINE   := JF_ASAP7_MACROS
 LINT_WAIVERS   := rtl/lint_waivers.vlt
 KNOWN_FAILURES := dv/known_failures.txt
 
-RTL_SOURCES    := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh) $(RTL_F_FULL) $(RTL_F_SMALL)
+RTL_SOURCES    := $(wildcard rtl/*.v rtl/*/*.v rtl/include/*.vh rtl/shaper/include/*.vh) \
+                  $(RTL_F_FULL) $(RTL_F_SMALL) $(SHP_F_FULL) $(SHP_F_SMALL)
 MACRO_MODELS   := $(wildcard rtl/lib/asap7/*.v)
 MACRO_NAMES    := $(basename $(notdir $(wildcard rtl/lib/asap7/fake*.v)))
 MACRO_LIBS     := $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
@@ -53,10 +58,10 @@ help:
 # Lint
 # ============================================================================
 
-# Three builds: full size and small with behavioral RAMs (what simulation
-# runs), and full size with RAMs tiled onto the ASAP7 macros (what synthesis
-# reads).
-LINT_BUILDS := full small full_macro
+# Three builds of each block: full size and small with behavioral RAMs (what
+# simulation runs), and full size with RAMs tiled onto the ASAP7 macros (what
+# synthesis reads). A build without lint_top_<build> uses the main block's top.
+LINT_BUILDS := full small full_macro shp_full shp_small shp_full_macro
 
 lint_f_full         := $(RTL_F_FULL)
 lint_f_small        := $(RTL_F_SMALL)
@@ -66,13 +71,25 @@ lint_def_small      := $(SMALL_DEFINE)
 lint_def_full_macro := $(MACRO_DEFINE)
 lint_src_full_macro := $(MACRO_MODELS)
 
+lint_top_shp_full       := $(SHP_TOP)
+lint_top_shp_small      := $(SHP_TOP)
+lint_top_shp_full_macro := $(SHP_TOP)
+lint_f_shp_full         := $(SHP_F_FULL)
+lint_f_shp_small        := $(SHP_F_SMALL)
+lint_f_shp_full_macro   := $(SHP_F_FULL)
+lint_def_shp_small      := $(SHP_SMALL_DEF)
+lint_def_shp_full_macro := $(MACRO_DEFINE)
+lint_src_shp_full_macro := $(MACRO_MODELS)
+
+lint_top = $(or $(lint_top_$*),$(TOP))
+
 lint: $(foreach b,$(LINT_BUILDS),$(BUILD)/lint/$(b).verilator.ok $(BUILD)/lint/$(b).slang.ok)
 	@echo "lint: all builds clean"
 
 $(BUILD)/lint/%.verilator.ok: $(RTL_SOURCES) $(MACRO_MODELS) $(LINT_WAIVERS)
 	@mkdir -p $(@D)
 	@echo "lint: verilator $*"
-	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+	@$(VERILATOR) --lint-only -Wall --top-module $(lint_top) \
 	  $(LINT_WAIVERS) $(addprefix +define+,$(lint_def_$*)) -f $(lint_f_$*) $(lint_src_$*) \
 	  > $(@D)/$*.verilator.log 2>&1 || { cat $(@D)/$*.verilator.log; exit 1; }
 	@touch $@
@@ -80,7 +97,7 @@ $(BUILD)/lint/%.verilator.ok: $(RTL_SOURCES) $(MACRO_MODELS) $(LINT_WAIVERS)
 $(BUILD)/lint/%.slang.ok: $(RTL_SOURCES) $(MACRO_MODELS) $(LINT_WAIVERS)
 	@mkdir -p $(@D)
 	@echo "lint: slang $*"
-	@$(SLANG) --quiet --error-limit 50 -Wextra -Werror $(SLANG_WAIVERS) --top $(TOP) \
+	@$(SLANG) --quiet --error-limit 50 -Wextra -Werror $(SLANG_WAIVERS) --top $(lint_top) \
 	  $(addprefix -D ,$(lint_def_$*)) -f $(lint_f_$*) $(lint_src_$*) \
 	  > $(@D)/$*.slang.log 2>&1 || { cat $(@D)/$*.slang.log; exit 1; }
 	@touch $@
@@ -96,7 +113,7 @@ $(BUILD)/lint/%.slang.ok: $(RTL_SOURCES) $(MACRO_MODELS) $(LINT_WAIVERS)
 # fails it on a combinational loop, an undriven or a multiply driven net. The
 # log must also show the check pass itself, so a script cut short fails. An
 # array above 4,096 bits outside the RAM wrappers fails it too.
-ELAB_BUILDS := full small
+ELAB_BUILDS := full small shp_full shp_small
 
 elab_f_full    := $(RTL_F_FULL)
 elab_f_small   := $(RTL_F_SMALL)
@@ -104,10 +121,20 @@ elab_def_full  := $(MACRO_DEFINE)
 elab_def_small := $(SMALL_DEFINE)
 elab_lib_full  := $(MACRO_LIBS)
 
+elab_top_shp_full  := $(SHP_TOP)
+elab_top_shp_small := $(SHP_TOP)
+elab_f_shp_full    := $(SHP_F_FULL)
+elab_f_shp_small   := $(SHP_F_SMALL)
+elab_def_shp_full  := $(MACRO_DEFINE)
+elab_def_shp_small := $(SHP_SMALL_DEF)
+elab_lib_shp_full  := $(MACRO_LIBS)
+
+elab_top = $(or $(elab_top_$(1)),$(TOP))
+
 elab_script = \
   $(if $(elab_lib_$(1)),read_liberty -lib $(elab_lib_$(1));) \
-  read_slang --top $(TOP) $(addprefix -D ,$(elab_def_$(1))) -f $(elab_f_$(1)); \
-  hierarchy -check -top $(TOP); \
+  read_slang --top $(call elab_top,$(1)) $(addprefix -D ,$(elab_def_$(1))) -f $(elab_f_$(1)); \
+  hierarchy -check -top $(call elab_top,$(1)); \
   proc; \
   flatten; \
   opt_clean; \
