@@ -22,12 +22,15 @@
 
 class Random {
  public:
-  void seed(uint64_t value) { state_ = value * 0x9E3779B97F4A7C15ull + 1; }
+  // The seed is mixed first, because SplitMix64 states a few increments
+  // apart give the same sequence shifted by a few draws.
+  void seed(uint64_t value) { state_ = mix(value ^ 0x2545F4914F6CDD1Dull); }
 
-  uint64_t next() {
-    uint64_t z = (state_ += 0x9E3779B97F4A7C15ull);
-    z          = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
-    z          = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  uint64_t next() { return mix(state_ += 0x9E3779B97F4A7C15ull); }
+
+  static uint64_t mix(uint64_t z) {
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
     return z ^ (z >> 31);
   }
 
@@ -256,6 +259,14 @@ class PieoBench {
   void set_slots(const FlushSlots &slots) {
     quiesce();
     model_.slots() = slots;
+    std::string line = "flush slots";
+    for (int slot = 0; slot < kFlushSlots; slot++) {
+      if (slots.valid >> slot & 1) {
+        line += " " + std::to_string(slot) + ":q" + std::to_string(slots.queue[slot]) + "g" +
+                std::to_string(slots.gen[slot]);
+      }
+    }
+    note(line);
     idle(2);
   }
 
@@ -690,6 +701,35 @@ static void need_cover(PieoBench &bench, const std::vector<CoverNeed> &needs) {
   }
 }
 
+static const CoverNeed kCoverFields[] = {
+    {"pass_on_next", &PieoCover::pass_on_next, 0},     {"new_row_tail", &PieoCover::new_row_tail, 0},
+    {"new_row_middle", &PieoCover::new_row_middle, 0}, {"merge_next", &PieoCover::merge_next, 0},
+    {"merge_prev", &PieoCover::merge_prev, 0},         {"dropped_beside", &PieoCover::dropped_beside, 0},
+    {"pending_changed", &PieoCover::pending_changed, 0}, {"scrub_removed", &PieoCover::scrub_removed, 0},
+    {"moved_flushed", &PieoCover::moved_flushed, 0},   {"seen_events", &PieoCover::seen_events, 0},
+    {"clamps", &PieoCover::clamps, 0},                 {"equal_rank_passed", &PieoCover::equal_rank_passed, 0}};
+
+static void add_cover(PieoCover &total, const PieoCover &part) {
+  for (const CoverNeed &field : kCoverFields) total.*(field.count) += part.*(field.count);
+  total.max_rows  = std::max(total.max_rows, part.max_rows);
+  total.max_count = std::max(total.max_count, part.max_count);
+}
+
+// Cover summed over the random streams of a test
+static bool need_total(const PieoCover &total, const std::vector<CoverNeed> &needs) {
+  bool met = true;
+  for (const CoverNeed &need : needs) {
+    const int64_t count = total.*(need.count);
+    std::printf("COVER %s total %s %" PRId64 "\n", kBuildName, need.name, count);
+    if (count < need.least) {
+      std::printf("FAIL random streams reached %s %" PRId64 " times, at least %" PRId64 " needed\n", need.name,
+                  count, need.least);
+      met = false;
+    }
+  }
+  return met;
+}
+
 // ============================================================================
 // Directed streams
 // ============================================================================
@@ -1010,15 +1050,16 @@ static void scrub_passed_row(PieoBench &bench, uint64_t seed) {
   bench.start("scrub_passed_row", seed, 70000);
   bench.set_step(0, 2);
   const uint32_t flushed_queue = 9;
+  const int full               = static_cast<int>(kR);
 
-  // Rows 0, 1 and 2 full by ascending ranks, the flushed entry last in row
-  // 2, then the first sublist drained so that row 1 merges into row 0
+  // Rows 0, 1 and 2 full by ascending ranks with the flushed entry last in
+  // row 2, then row 0 drained and dropped
   for (uint32_t i = 0; i < 3 * kR - 1 && bench.ok(); i++) {
     bench.insert(bench.entry(16 * (i + 1), bench.ago(1), 100 + i % 50, 0));
   }
   bench.insert(bench.entry(16 * 3 * kR, bench.ago(1), flushed_queue, 2));
   for (uint32_t i = 0; i < kR && bench.ok(); i++) bench.extract();
-  bench.expect_layout(layout_of({{0, static_cast<int>(kR)}, {2, static_cast<int>(kR)}}));
+  bench.expect_layout(layout_of({{1, full}, {2, full}}));
 
   // A pass starts after the slot is set and scrubs rows 0 and 1
   bench.set_slot(4, flushed_queue, 2);
@@ -1027,13 +1068,13 @@ static void scrub_passed_row(PieoBench &bench, uint64_t seed) {
   bench.scrub();
 
   // An INSERT into row 2 just below the flushed entry passes it to the new
-  // row 1, behind the SCRUB row
+  // row 0, behind the SCRUB row
   const OpResult moved = bench.insert(bench.entry(16 * 3 * kR - 1, bench.ago(1), 1, 0));
-  bench.expect_layout(layout_of({{0, static_cast<int>(kR)}, {2, static_cast<int>(kR)}, {1, 1}}));
-  bench.expect((moved.seen_min & 16) != 0, "the INSERT reports slot 4 for the entry moved into row 1");
-  while (bench.ok() && bench.model().scrub_row() != 1) bench.scrub();
+  bench.expect_layout(layout_of({{1, full}, {2, full}, {0, 1}}));
+  bench.expect((moved.seen_min & 16) != 0, "the INSERT reports slot 4 for the entry moved into row 0");
+  while (bench.ok() && bench.model().scrub_row() != 0) bench.scrub();
   const OpResult removed = bench.scrub();
-  bench.expect(removed.removed, "the next pass removes the entry from row 1");
+  bench.expect(removed.removed, "the next pass removes the entry from row 0");
   bench.clear_slots();
   bench.drain();
   report(bench, "scrub_passed_row", seed);
@@ -1164,7 +1205,7 @@ static void reset_traffic(PieoBench &bench, uint64_t seed) {
     // The op on the bus during the reset is taken after it
     const PieoEntry posted = bench.entry(7, bench.ago(1), 1, 0);
     bench.post(kOpInsert, posted);
-    bench.reset(static_cast<int>(random.range(1, 3)));
+    bench.reset(round == 0 ? 1 : static_cast<int>(random.range(1, 3)));
     const OpResult first = bench.issue(kOpInsert, posted);
     bench.expect(first.count == 1, "the list is empty after the reset");
     if (round % 2 == 0) extract_ranks(bench, {7});
@@ -1185,26 +1226,41 @@ struct StreamMix {
   int low            = 0;
   int high           = kCapacity;
   uint32_t rank_span = 32;
-  int past           = 40;
-  int soon           = 35;
-  int later          = 25;
+  int past           = 30;
+  int soon           = 30;
+  int later          = 40;
   uint32_t soon_span = 40;
-  int step_max       = 3;
+  uint32_t later_max = 20000;
+  int step_max       = 6;
   int gap_max        = 8;
-  int queues         = 1 << kQueueBits;
+  int queues         = std::min(1 << kQueueBits, 256);
   double flush_rate  = 0.01;
   double reset_rate  = 0.0;
 };
 
+// Slots name entries of the list, half of them in rows that the next few
+// SCRUBs reach, or a random queue and generation
 static void random_slots(PieoBench &bench, const StreamMix &mix) {
   Random &random = bench.random();
+  const PieoModel &model = bench.model();
+  std::vector<PieoEntry> all;
+  std::vector<PieoEntry> ahead;
+  for (const Sublist &sub : model.sublists()) {
+    const bool soon = (sub.row - model.scrub_row() + kRows) % kRows < 8;
+    for (const PieoEntry &entry : sub.entries) (soon ? ahead : all).push_back(entry);
+  }
+  all.insert(all.end(), ahead.begin(), ahead.end());
+
   FlushSlots slots;
-  const std::vector<PieoEntry> all = bench.model().in_order();
   const int used = static_cast<int>(random.below(4));
   for (int i = 0; i < used; i++) {
     const int slot = static_cast<int>(random.below(kFlushSlots));
     slots.valid |= 1u << slot;
-    if (!all.empty() && random.chance(0.7)) {
+    if (!ahead.empty() && random.chance(0.5)) {
+      const PieoEntry &pick = ahead[random.below(ahead.size())];
+      slots.queue[slot]     = pick.queue;
+      slots.gen[slot]       = pick.gen;
+    } else if (!all.empty() && random.chance(0.6)) {
       const PieoEntry &pick = all[random.below(all.size())];
       slots.queue[slot]     = pick.queue;
       slots.gen[slot]       = pick.gen;
@@ -1216,7 +1272,8 @@ static void random_slots(PieoBench &bench, const StreamMix &mix) {
   bench.set_slots(slots);
 }
 
-static void random_stream(PieoBench &bench, const std::string &name, uint64_t seed, const StreamMix &mix) {
+static void random_stream(PieoBench &bench, const std::string &name, uint64_t seed, const StreamMix &mix,
+                          PieoCover *total = nullptr) {
   Random setup;
   setup.seed(seed * 7 + 3);
   bench.start(name, seed, setup.next() & ((uint64_t{1} << 48) - 1));
@@ -1247,7 +1304,7 @@ static void random_stream(PieoBench &bench, const std::string &name, uint64_t se
       } else if (when < mix.past + mix.soon) {
         elig = bench.ahead(static_cast<uint32_t>(random.below(mix.soon_span)));
       } else {
-        elig = bench.ahead(static_cast<uint32_t>(random.range(1000, 1 << 18)));
+        elig = bench.ahead(static_cast<uint32_t>(random.range(100, mix.later_max)));
       }
       const uint32_t queue = static_cast<uint32_t>(random.below(mix.queues));
       bench.insert(bench.entry(rank, elig, queue, static_cast<uint32_t>(random.below(4))));
@@ -1258,6 +1315,13 @@ static void random_stream(PieoBench &bench, const std::string &name, uint64_t se
     }
   }
   bench.drain();
+  need_cover(bench, {{"pass_on_next", &PieoCover::pass_on_next, 1},
+                     {"merge_next", &PieoCover::merge_next, 1},
+                     {"empty_extracts", &PieoCover::empty_extracts, 1},
+                     {"scrub_removed", &PieoCover::scrub_removed, 1},
+                     {"seen_events", &PieoCover::seen_events, 1},
+                     {"pass_ends", &PieoCover::pass_ends, 1}});
+  if (total != nullptr) add_cover(*total, bench.cover());
   report(bench, name, seed);
 }
 
@@ -1302,8 +1366,9 @@ int main(int argc, char **argv) {
     reset_traffic(bench, seed);
     StreamMix mix;
     mix.ops        = kR == 4 ? 4000 : 2000;
-    mix.low        = kCapacity / 2;
-    mix.reset_rate = 0.003;
+    mix.low        = std::min(kCapacity / 2, 256);
+    mix.scrub      = 30;
+    mix.reset_rate = kR == 4 ? 0.003 : 0.0004;
     random_stream(bench, "random_reset", seed + 1, mix);
   }
   if (test == "time") {
@@ -1311,12 +1376,14 @@ int main(int argc, char **argv) {
     time_wrap(bench, seed);
     time_clamp(bench, seed + 1);
   }
+  bool total_met = true;
   if (test == "random") {
     known = true;
+    PieoCover total;
     for (int i = 0; i < seeds; i++) {
       StreamMix mix;
       mix.ops = kR == 4 ? 4000 : 3000;
-      random_stream(bench, "random", seed + 10 * i, mix);
+      random_stream(bench, "random", seed + 10 * i, mix, &total);
 
       // Tight ranks, times close to now, many flush slot changes
       StreamMix tight = mix;
@@ -1325,15 +1392,24 @@ int main(int argc, char **argv) {
       tight.soon_span  = 12;
       tight.flush_rate = 0.05;
       tight.scrub      = 25;
-      random_stream(bench, "random_tight", seed + 10 * i + 1, tight);
+      random_stream(bench, "random_tight", seed + 10 * i + 1, tight, &total);
 
-      // Occupancy held near the top, with resets in mid-traffic
+      // Occupancy held near the top
       StreamMix dense = mix;
-      dense.low        = kCapacity * 3 / 4;
-      dense.high       = kCapacity;
-      dense.rank_span  = 4096;
-      random_stream(bench, "random_dense", seed + 10 * i + 2, dense);
+      dense.low       = kCapacity * 3 / 4;
+      dense.high      = kCapacity;
+      dense.rank_span = 4096;
+      dense.scrub     = 20;
+      random_stream(bench, "random_dense", seed + 10 * i + 2, dense, &total);
     }
+    total_met = need_total(total, {{"new_row_tail", &PieoCover::new_row_tail, 1},
+                                   {"new_row_middle", &PieoCover::new_row_middle, kR < 8 ? 0 : 1},
+                                   {"merge_prev", &PieoCover::merge_prev, 1},
+                                   {"dropped_beside", &PieoCover::dropped_beside, 1},
+                                   {"moved_flushed", &PieoCover::moved_flushed, 1},
+                                   {"pending_changed", &PieoCover::pending_changed, 1},
+                                   {"equal_rank_passed", &PieoCover::equal_rank_passed, 1},
+                                   {"clamps", &PieoCover::clamps, 1}});
   }
   if (test == "fill") {
     // Full list held and drained, full build
@@ -1358,6 +1434,7 @@ int main(int argc, char **argv) {
     std::printf("FAIL pieo %s %s: %d stream(s) failed\n", kBuildName, test.c_str(), bench.failures());
     return 1;
   }
+  if (!total_met) return 1;
   std::printf("PASS pieo %s %s\n", kBuildName, test.c_str());
   return 0;
 }

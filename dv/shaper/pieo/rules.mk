@@ -13,10 +13,6 @@ PIEO_VFLAGS := --cc --exe --build --assert -j $(VERILATOR_JOBS) --x-assign uniqu
 # Random initial state of every register and memory
 PIEO_RUN    := +verilator+rand+reset+2 +verilator+seed+29
 
-# The list's RTL is not committed yet, so the tests exist only in a tree
-# that holds rtl/shaper/jf_shp_pieo.v.
-ifneq ($(wildcard rtl/shaper/jf_shp_pieo.v),)
-
 TESTS += pieo_small_directed pieo_small_reset pieo_small_time pieo_small_random
 TESTS += pieo_full_directed pieo_full_reset pieo_full_time pieo_full_random pieo_full_fill
 
@@ -43,13 +39,11 @@ pieo_full_time_DEPS         := $(BUILD)/shaper/pieo/full/Vjf_shp_pieo
 pieo_full_time_CMD          := $(BUILD)/shaper/pieo/full/Vjf_shp_pieo $(PIEO_RUN) +test=time +seed=1
 pieo_full_time_TIMEOUT      := 300
 pieo_full_random_DEPS       := $(BUILD)/shaper/pieo/full/Vjf_shp_pieo
-pieo_full_random_CMD        := $(BUILD)/shaper/pieo/full/Vjf_shp_pieo $(PIEO_RUN) +test=random +seed=1 +seeds=1
+pieo_full_random_CMD        := $(BUILD)/shaper/pieo/full/Vjf_shp_pieo $(PIEO_RUN) +test=random +seed=1 +seeds=3
 pieo_full_random_TIMEOUT    := 300
 pieo_full_fill_DEPS         := $(BUILD)/shaper/pieo/full/Vjf_shp_pieo
 pieo_full_fill_CMD          := $(BUILD)/shaper/pieo/full/Vjf_shp_pieo $(PIEO_RUN) +test=fill +seed=1
 pieo_full_fill_TIMEOUT      := 300
-
-endif
 
 pieo_def_full  :=
 pieo_def_small := $(SHP_SMALL_DEF)
