@@ -179,7 +179,7 @@ $(BUILD)/elab/%.ok: $(RTL_SOURCES)
 # or as XPASS, which fails the run, once it passes. The last line of make test
 # counts the results, and the target fails when a test failed or none ran.
 TESTS :=
--include $(wildcard dv/*/rules.mk formal/rules.mk)
+-include $(wildcard dv/*/rules.mk dv/shaper/*/rules.mk formal/rules.mk)
 
 RESULTS := $(BUILD)/results
 

@@ -83,12 +83,16 @@ module jf_shp_sched (
   localparam integer ROOM_INT      = JF_SHP_HA_FIFO_DEPTH - JF_SHP_HA_FIFO_FREE;
   localparam integer SCRUB_INT     = JF_SHP_SCRUB_PERIOD - 1;
   localparam integer RECENT_INT    = 4;
+  localparam integer SCRUB_GRACE   = 32;
+  localparam integer QUIET_INT     = 16;
   // verilog_format: on
 
   localparam [AW-1:0] LAST_QUEUE = LAST_INT[AW-1:0];
   localparam [HA_LEVEL_W-1:0] ROOM_LEVEL = ROOM_INT[HA_LEVEL_W-1:0];
   localparam [SCRUB_W-1:0] SCRUB_LAST = SCRUB_INT[SCRUB_W-1:0];
   localparam [RECENT_W-1:0] RECENT_CYCLES = RECENT_INT[RECENT_W-1:0];
+  localparam [5:0] SCRUB_LATE_COUNT = SCRUB_GRACE[5:0];
+  localparam [4:0] QUIET_CYCLES = QUIET_INT[4:0];
   localparam [OUT_CREDIT_W-1:0] OUT_CREDITS = JF_SHP_DEQ_FIFO_DEPTH[OUT_CREDIT_W-1:0];
   localparam [RI_CREDIT_W-1:0] RI_CREDITS = JF_SHP_RI_FIFO_DEPTH[RI_CREDIT_W-1:0];
 
@@ -394,22 +398,38 @@ module jf_shp_sched (
   reg [RI_CREDIT_W-1:0] ri_credit_q;
   reg [SCRUB_W-1:0] scrub_count_q;
   reg [RECENT_W-1:0] recent_count_q;
+  reg scrub_owed_q;
+  reg [5:0] scrub_late_count_q;
+  reg [4:0] quiet_count_q;
 
   wire op_taken = op_valid_q && pieo_op_ready;
   wire op_free = init_done_q && (!op_valid_q || pieo_op_ready);
   wire insert_taken = op_taken && (op_kind_q == JF_SHP_OP_INSERT);
   wire scrub_taken = op_taken && (op_kind_q == JF_SHP_OP_SCRUB);
+  wire extract_taken = op_taken && (op_kind_q == JF_SHP_OP_EXTRACT);
 
   wire scrub_held = op_valid_q && (op_kind_q == JF_SHP_OP_SCRUB);
-  wire scrub_due = (scrub_count_q == SCRUB_LAST) && !scrub_held;
+  wire scrub_due = scrub_owed_q && !scrub_held;
 
   wire insert_waits = ha_cand_valid || ri_cand_valid;
   wire insert_recent = insert_taken || (recent_count_q != {RECENT_W{1'b0}});
   wire extract_waits = !regs_pause && (out_credit_q != {OUT_CREDIT_W{1'b0}}) &&
       (ri_credit_q != {RI_CREDIT_W{1'b0}}) && (pieo_any_elig || insert_recent);
 
-  wire pick_insert = !scrub_due && insert_waits && (!extract_waits || last_extract_q);
-  wire pick_extract = !scrub_due && extract_waits && (!insert_waits || !last_extract_q);
+  // A due SCRUB goes into the slot behind an EXTRACT that followed an INSERT,
+  // ahead of a second EXTRACT, or into a quiet list, and takes precedence
+  // only after SCRUB_GRACE cycles. Taken anywhere else it would push the
+  // INSERT of a lone queue's loop, or of an idle block's head arrival, back
+  // by up to 4 cycles.
+  wire scrub_late = scrub_due && (scrub_late_count_q == SCRUB_LATE_COUNT);
+  wire list_quiet = (quiet_count_q == QUIET_CYCLES);
+
+  wire scrub_fill = scrub_due && !insert_waits &&
+      ((extract_taken && insert_recent) || (list_quiet && !extract_waits));
+
+  wire pick_insert = !scrub_late && insert_waits && (!extract_waits || last_extract_q);
+  wire pick_extract = !scrub_late && !scrub_fill && extract_waits &&
+      (!insert_waits || !last_extract_q);
   wire pick_reinsert = ri_cand_valid && (!ha_cand_valid || !last_reinsert_q);
 
   wire insert_stale = pick_reinsert ? ri_cand_stale : ha_cand_stale;
@@ -418,7 +438,7 @@ module jf_shp_sched (
   assign ri_take = op_free && pick_insert && pick_reinsert;
   assign ha_take = op_free && pick_insert && !pick_reinsert;
 
-  wire load_scrub = op_free && scrub_due;
+  wire load_scrub = op_free && (scrub_late || scrub_fill);
   wire load_insert = op_free && pick_insert && !insert_stale;
   wire load_extract = op_free && pick_extract;
   wire drop_insert = op_free && pick_insert && insert_stale;
@@ -474,15 +494,37 @@ module jf_shp_sched (
   // SCRUB timer and INSERT window
   // ==========================================================================
 
-  // The timer restarts at 1 when the list takes a SCRUB, so the next one is
-  // on the bus no earlier than SCRUB_PERIOD cycles after it
+  // The timer runs on a fixed grid and owes one SCRUB per period, so a pass
+  // over the rows takes exactly ROWS periods however late each SCRUB went
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_count_q <= {SCRUB_W{1'b0}};
-    end else if (scrub_taken) begin
-      scrub_count_q <= {{(SCRUB_W - 1) {1'b0}}, 1'b1};
-    end else if (init_done_q && scrub_count_q != SCRUB_LAST) begin
+      scrub_owed_q  <= 1'b0;
+    end else if (init_done_q) begin
       scrub_count_q <= scrub_count_q + 1'b1;
+      if (scrub_count_q == SCRUB_LAST) begin
+        scrub_owed_q <= 1'b1;
+      end else if (scrub_taken) begin
+        scrub_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_late_count_q <= 6'd0;
+      quiet_count_q      <= 5'd0;
+    end else begin
+      if (!scrub_due) begin
+        scrub_late_count_q <= 6'd0;
+      end else if (!scrub_late) begin
+        scrub_late_count_q <= scrub_late_count_q + 6'd1;
+      end
+      if (op_taken) begin
+        quiet_count_q <= 5'd0;
+      end else if (!list_quiet) begin
+        quiet_count_q <= quiet_count_q + 5'd1;
+      end
     end
   end
 

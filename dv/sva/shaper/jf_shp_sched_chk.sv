@@ -37,7 +37,7 @@ module jf_shp_sched_chk (
   localparam integer RI_AW      = JF_SHP_RI_FIFO_AW;
   localparam integer COUNT_W    = 32;
   localparam integer BUS_WAIT   = JF_SHP_OP_INTERVAL;
-  localparam integer SCRUB_LATE = 2 * JF_SHP_OP_INTERVAL;
+  localparam integer SCRUB_LATE = 32 + 2 * JF_SHP_OP_INTERVAL;
   localparam integer ROOM_LEVEL = JF_SHP_HA_FIFO_DEPTH - JF_SHP_HA_FIFO_FREE;
 
   input logic                            clk;
@@ -184,9 +184,11 @@ module jf_shp_sched_chk (
     end
   end
 
+  // The timer keeps a fixed grid, so a SCRUB that went late is followed by
+  // one that can come early by as much
   a_scrub_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_taken |-> 32'(since_scrub) >= JF_SHP_SCRUB_PERIOD);
+    scrub_taken |-> 32'(since_scrub) + SCRUB_LATE >= JF_SHP_SCRUB_PERIOD);
 
   // Late only if the list left an op waiting on the bus
   a_scrub_due :
