@@ -21,7 +21,10 @@ after the decision time, so a paced queue is never released early.
 The block has one clock (``clk``, 360 MHz) and one active-low asynchronous
 reset (``rst_n``). Sizes in this document are those of the shipped build. A
 small build with 8 queues, 32 descriptors and 4 sublists of 4 entries exists
-for proofs and unit tests and follows the same rules with its own sizes.
+for proofs and unit tests. It follows the same rules with its own sizes: the
+queue limit of BAD_QUEUE, QDROPPED, QSEL and QUEUE_COUNT is 8, the cap after
+initialization and the reset value of FREE_COUNT are 32, and a SCRUB comes
+every 16 cycles instead of 256.
 
 2 Ports
 =======
@@ -123,7 +126,9 @@ The status codes are listed below in the order in which they are checked.
 The first code whose condition holds at the commit is returned. Only ACCEPT
 stores the descriptor. Every other status drops it, increments the matching
 global counter and, when the queue field is below 4,096, increments the
-queue's QDROPPED counter.
+queue's QDROPPED counter. Lowering QUEUE_COUNT below a queue that holds
+descriptors leaves them queued and sent as before, and only new beats of that
+queue get BAD_QUEUE.
 
 ==== ============ ==========================================================
 Code Name         Condition
@@ -162,7 +167,8 @@ reserved    63:60   zero
 
 ``m_deq_tuser`` carries the decision time *t* of the EXTRACT that released
 the descriptor (section 6.1). The TX DMA can use it as a launch time, and a
-testbench can recompute every eligibility time from it.
+testbench can recompute every eligibility time from it. While ``time_ns``
+increases in every cycle, *t* also identifies the select cycle *s*.
 
 Descriptors of one queue leave in the order in which they were accepted.
 Descriptors are never lost and never sent twice, except that a disable
@@ -254,7 +260,8 @@ the queue:
 No beat is accepted in cycle *s* + 3 when the EXTRACT found an entry,
 because the pop takes its slot. The dequeue beat enters the output FIFO at
 the end of cycle *p* + 1 and is on the stream from cycle *p* + 2 at the
-earliest.
+earliest, and in cycle *p* + 2 exactly when the output FIFO holds no earlier
+beat and ``m_deq_tready`` is high.
 
 6.2 Insertions
 --------------
@@ -262,9 +269,15 @@ earliest.
 An entry is inserted in two cases.
 
 * Head arrival: an accepted beat of an enabled queue that holds no other
-  descriptor and owns no entry. The entry carries the beat's rank.
+  descriptor and owns no entry. The entry carries the beat's rank. Its
+  eligibility time uses the tau in force at the commit of the beat, with the
+  rule of section 5.4.
 * Reinsert: a pop that leaves descriptors in its queue. The entry carries the
   rank of the new head.
+
+Head arrivals enter the list in the order of their commits and reinserts in
+the order of their pops. The order between a head arrival and a reinsert is
+not specified beyond the windows below.
 
 Insertions and extracts take effect in one order inside the list. The first
 cycle in which an entry may be visible to an EXTRACT and the cycle from which
@@ -305,12 +318,15 @@ descriptor is removed and CNT_STALE counts it.
 
 The list performs at most one operation every 4 cycles. A descriptor costs
 two operations (its EXTRACT and the INSERT that made its queue's entry), and
-INSERTs and EXTRACTs alternate while both wait, so the block sends at least
-one descriptor every 9 cycles whenever eligible entries are waiting. One
-operation in every 256 cycles is a SCRUB of the list. A lone backlogged
-unpaced queue is sent at least once every 16 cycles, and on an idle block the
-dequeue beat of an unpaced queue is on the stream at most 24 cycles after its
-enqueue beat.
+INSERTs and EXTRACTs alternate while both wait. One operation in every 256
+cycles is a SCRUB of the list, on a fixed grid, taken in a slot that no INSERT
+or EXTRACT needs or, when none comes within 32 cycles, ahead of them. While
+eligible entries wait, the block therefore sends at least one descriptor
+every 9 cycles over every window of 256 cycles, and two decisions are at most
+12 cycles apart. A lone backlogged unpaced queue is sent at most 16 cycles
+after its previous send, and on an idle block the dequeue beat of an unpaced
+queue is on the stream at most 24 cycles after its enqueue beat. These
+figures hold in both builds.
 
 7 Flush and re-enable
 =====================
@@ -324,7 +340,8 @@ beat. At the commit:
 * every descriptor of the queue counted at *d* is discarded. None of them is
   ever sent. QDROPPED of the queue increases by their number, and a walker
   returns them to the store, at least three entries every four cycles from
-  cycle *d* + 4, with CNT_FLUSHED counting each;
+  cycle *d* + 4 or from the end of the walk of an earlier disable, whichever
+  is later, with CNT_FLUSHED counting each;
 * the queue's entry, if any, is stale from then on. It is removed by the list
   or dropped if an EXTRACT takes it, and a reinsert of the old generation is
   dropped before it enters the list.
@@ -347,11 +364,15 @@ cancels it. Writing the value that the queue already has changes nothing.
 ----------
 
 Registers are 32 bits wide and aligned. Byte strobes are ignored: every
-write replaces the whole register. A read or write of an offset not listed
-returns SLVERR and has no effect, as does a per-queue access while QSEL is at
-or above 4,096. Reads and writes are handled one at a time. A per-queue
-access takes the cycles its unit needs, and its response is returned when it
-is done.
+write replaces the whole register. A read or write of an offset not listed,
+including one with address bits 1:0 not zero, returns SLVERR and has no
+effect, as does a per-queue access while QSEL is at or above 4,096. A write
+to a read-only register returns OKAY and has no effect. Reads and writes are
+handled one at a time. A write takes effect after its W handshake and before
+its B response, and a per-queue access takes the cycles its unit needs, with
+its response returned when it is done. The exceptions are PAUSE, which can
+still let an EXTRACT be selected up to 8 cycles after the B response of the
+write that sets it, and QGAP and QTAU (section 5.4).
 
 8.2 Global registers
 --------------------
@@ -396,7 +417,8 @@ Offset  Name      Type Content
 0x084   QCTRL     RW   bit 0 ENABLE, bit 1 PENDING (RO), bit 2 FLUSHING (RO)
 0x088   QGAP      RW   gap, bits 23:0
 0x08C   QTAU      RW   tau, bits 23:0
-0x090   QCAP      RW   occupancy cap, bits 14:0, 0 to 16,384
+0x090   QCAP      RW   occupancy cap, bits 14:0, a value above 16,384
+                       reads back as written and acts as 16,384
 0x094   QDEPTH    RO   occupancy of the queue
 0x098   QSENT     RO   descriptors of the queue sent
 0x09C   QDROPPED  RO   descriptors of the queue rejected or discarded
@@ -409,9 +431,11 @@ An access to QCTRL, QCAP or QDEPTH takes one slot of the enqueue pipeline and
 commits in that slot like a beat, so it is ordered exactly against beats and
 pops: a beat committed before the slot sees the old value, a later one the
 new. An access to QGAP or QTAU is ordered against the pacing engine's work as
-section 5.4 states. QSENT and QDROPPED return a count that includes every
-event committed before the read was accepted and none committed after its
-response.
+section 5.4 states. QSENT, QDROPPED and the CNT counters return a count that
+includes every event committed before the read was accepted and none
+committed after its response. FREE_COUNT and LIST_COUNT return a value that
+the block held at some cycle from 8 cycles before the read was accepted to
+8 cycles after its response.
 
 9 Initialization and reset
 ==========================

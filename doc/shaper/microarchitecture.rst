@@ -126,9 +126,14 @@ The scheduler queues head arrivals (32 entries) and reinserts (8 entries) and
 issues one op to the list whenever ``pieo_op_ready`` allows, from a registered
 op bus. The choice is made in this order.
 
-1. SCRUB when the 256-cycle timer has expired since the last SCRUB.
+1. SCRUB when one is owed and has waited 32 cycles. A timer on a fixed
+   256-cycle grid owes one SCRUB per period.
 2. INSERT or EXTRACT, alternating while both wait. INSERTs alternate between
-   the two FIFOs while both hold entries.
+   the two FIFOs while both hold entries. An owed SCRUB takes the slot behind
+   an EXTRACT that followed an INSERT within 4 cycles, in place of a second
+   EXTRACT, or a slot of a list that has taken no op for 16 cycles. Those
+   slots lie in the gap of a lone queue's loop, so the SCRUB delays neither
+   that loop nor a head arrival on an idle block.
 3. An EXTRACT waits while CONTROL.PAUSE is set, while the output FIFO or the
    reinsert FIFO has no credit, and while the list reports no eligible entry
    and no INSERT was issued in the last 4 cycles. The last rule lets an
@@ -148,8 +153,7 @@ Each FIFO has a head register in front of the op bus, and the generation
 copy is read as an entry enters it. An INSERT that finds its FIFO and head
 register empty passes straight to the op bus and is checked against the
 disables of the last 5 cycles and the flush table. A stale INSERT leaves the
-bus empty for its cycle and counts as an INSERT turn. The SCRUB timer
-restarts when a SCRUB is taken. ``sched_ha_room`` is registered and high
+bus empty for its cycle and counts as an INSERT turn. ``sched_ha_room`` is registered and high
 while the head-arrival FIFO and its head register have at least 12 free
 entries, which covers every beat between the ready register and the FIFO
 write.
