@@ -302,10 +302,8 @@ class PieoModel {
     }
     if (landed != position) result.pending_changed = true;
 
-    // The returned copy may carry the clamp of the row it leaves
     result.found = true;
     result.entry = list[slot];
-    if (lags(result.entry.elig_latest, time)) result.entry.elig_latest = time - kLagLimit;
     if (position > 0) touch_row(position - 1);
     if (position + 1 < subs_.size()) touch_row(position + 1);
     remove_entry(position, slot, merge_side(position));

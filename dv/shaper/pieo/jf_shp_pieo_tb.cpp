@@ -550,12 +550,15 @@ class PieoBench {
     const std::string expected = want.found ? entry_text(want.entry) : "an empty result";
     std::string seen_text      = found ? entry_text(seen) : "an empty result";
 
+    // The time may also carry a clamp by a neighbour row write, or the
+    // clamp of the row it leaves at this op's t
     bool same = found == want.found;
     if (same && found) {
+      const bool lagging = lags(want.entry.elig, want.time) || lags(want.entry.elig_latest, want.time);
       same = seen.queue == want.entry.queue && seen.gen == want.entry.gen && seen.rank == want.entry.rank &&
              seen.index == want.entry.index &&
-             static_cast<uint32_t>(seen.elig - want.entry.elig) <=
-                 static_cast<uint32_t>(want.entry.elig_latest - want.entry.elig);
+             (seen.elig == want.entry.elig || seen.elig == want.entry.elig_latest ||
+              (lagging && seen.elig == want.time - kLagLimit));
     }
     if (!same) {
       seen_text += interface_verdict(op, found, seen);
@@ -1160,11 +1163,12 @@ static void time_wrap(PieoBench &bench, uint64_t seed) {
   report(bench, "time_wrap", seed);
 }
 
-// Entries left eligible for more than 2^30 ns: every write of their row
-// pulls a time lagging by 2^29 ns or more forward to t - 2^29. SCRUBs run
-// back to back, so every row is written every kRows ops. An entry lagging
-// by 2^29 at its INSERT is clamped at once, and one 2^29 + 16 ns ahead is
-// not clamped.
+// Entries left eligible for more than 2^31 ns: every write of their row
+// pulls a time lagging by 2^29 ns or more forward to t - 2^29. Without
+// that an entry would look 2^32 - 2^31 ns ahead and stop being eligible.
+// SCRUBs run back to back, so every row is written every kRows ops. An
+// entry lagging by 2^29 at its INSERT is clamped at once, and one 2^29 +
+// 16 ns ahead is not clamped.
 static void time_clamp(PieoBench &bench, uint64_t seed) {
   bench.start("time_clamp", seed, 0x7FFFFFF0ull);
   bench.set_step(0, 0);
@@ -1178,7 +1182,7 @@ static void time_clamp(PieoBench &bench, uint64_t seed) {
 
   const uint64_t start = bench.time();
   bench.set_step(kLagLimit >> 17, kLagLimit >> 17);
-  while (bench.ok() && bench.time() - start < (uint64_t{1} << 30) + (uint64_t{1} << 27)) bench.scrub();
+  while (bench.ok() && bench.time() - start < (uint64_t{1} << 31) + (uint64_t{1} << 28)) bench.scrub();
   bench.set_step(0, 1);
   bench.drain();
   need_cover(bench, {{"clamps", &PieoCover::clamps, 2 * static_cast<int64_t>(count)}});
