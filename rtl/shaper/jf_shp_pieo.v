@@ -147,6 +147,7 @@ module jf_shp_pieo (
   reg  [WAIT_W-1:0] op_wait_q;
   reg  [    TW-1:0] time_q;
   reg  [    RW-1:0] scrub_row_q;
+  reg               scrub_again_q;
   reg               valid_s1;
   reg               valid_s2;
   reg               valid_s3;
@@ -155,8 +156,8 @@ module jf_shp_pieo (
   reg               valid_s6;
   reg  [    OW-1:0] kind_s1;
   reg  [    TW-1:0] time_s1;
+  reg  [    RW-1:0] scrub_row_s1;
   reg               pass_start_s1;
-  reg               pass_end_s1;
   reg  [    EW-1:0] entry_x_s1;
 
   wire              op_take = sched_op_valid && op_ready_q;
@@ -167,7 +168,6 @@ module jf_shp_pieo (
       op_ready_q    <= 1'b0;
       op_wait_q     <= {WAIT_W{1'b0}};
       time_q        <= {TW{1'b0}};
-      scrub_row_q   <= {RW{1'b0}};
       valid_s1      <= 1'b0;
       valid_s2      <= 1'b0;
       valid_s3      <= 1'b0;
@@ -176,8 +176,8 @@ module jf_shp_pieo (
       valid_s6      <= 1'b0;
       kind_s1       <= JF_SHP_OP_NONE;
       time_s1       <= {TW{1'b0}};
+      scrub_row_s1  <= {RW{1'b0}};
       pass_start_s1 <= 1'b0;
-      pass_end_s1   <= 1'b0;
     end else begin
       op_ready_q <= !op_take && (op_wait_q == {WAIT_W{1'b0}});
       if (op_take) begin
@@ -195,11 +195,8 @@ module jf_shp_pieo (
       if (op_take) begin
         kind_s1       <= sched_op_kind;
         time_s1       <= time_q;
-        pass_start_s1 <= op_scrub && (scrub_row_q == {RW{1'b0}});
-        pass_end_s1   <= op_scrub && (scrub_row_q == LAST_ROW);
-      end
-      if (op_take && op_scrub) begin
-        scrub_row_q <= scrub_row_q + 1'b1;
+        scrub_row_s1  <= scrub_row_q;
+        pass_start_s1 <= op_scrub && (scrub_row_q == {RW{1'b0}}) && !scrub_again_q;
       end
     end
   end
@@ -558,12 +555,21 @@ module jf_shp_pieo (
   wire ins_full = ins_pass_s2 || ins_new_s2;
   wire pass_x = ins_full && keep_a_s3[E-1];
   wire x_stays = is_insert_s1 && !pass_x;
+
+  // A flushed last entry of a full target is dropped instead of passed on,
+  // so a flushed entry never moves into a row that the pass has visited
+  wire stale_last = ins_full && !pass_x && match_any[E-1];
+  wire ins_pass = ins_pass_s2 && !stale_last;
+  wire ins_new = ins_new_s2 && !stale_last;
+
   wire write_a = (is_insert_s1 || remove_op_s2) && !drop;
-  wire write_b = ins_full;
+  wire write_b = ins_pass || ins_new;
   wire any_b = |elig_b_s3;
+  wire [E-1:0] lost = removed ? remove_at : (ins_full && !pass_x) ? LAST_ENTRY : {E{1'b0}};
 
   // Flush slots seen in the rows written
-  wire [SL-1:0] seen_a;
+  wire [SL-1:0] seen_kept;
+  wire [SL-1:0] seen_last;
   wire [SL-1:0] seen_b;
 
   generate
@@ -577,13 +583,12 @@ module jf_shp_pieo (
         assign column_a[i] = match_a_s3[i*SL+s];
         assign column_b[i] = match_b_s3[i*SL+s];
       end
-      assign seen_a[s] = |(column_a & ~remove_at);
-      assign seen_b[s] = |column_b;
+      assign seen_kept[s] = |(column_a & ~lost);
+      assign seen_last[s] = column_a[E-1];
+      assign seen_b[s]    = |column_b;
     end
   endgenerate
 
-  wire [SL-1:0] seen = seen_a | ({SL{merge || ins_pass_s2}} & seen_b) |
-      ({SL{is_insert_s1}} & x_match_s2);
 
   // Summary of the row written in S5
   wire [KW-1:0] passed_rank = pass_x ? entry_x_s2[RANK+:KW] : row_a_s3[XW-EW+RANK+:KW];
@@ -592,7 +597,6 @@ module jf_shp_pieo (
   wire [KW-1:0] first_rank_a = row_a_s3[RANK+:KW];
   wire [KW-1:0] second_rank_a = row_a_s3[EW+RANK+:KW];
   wire [KW-1:0] first_rank_b = row_b_s3[RANK+:KW];
-  wire [E-1:0] lost = removed ? remove_at : (ins_full && !pass_x) ? LAST_ENTRY : {E{1'b0}};
 
   reg [CW-1:0] count_a_sum;
   always @* begin
@@ -607,17 +611,48 @@ module jf_shp_pieo (
     end
   end
 
-  assign row_a_new = merge_prev ? row_b_s2 : ins_empty_s2 ? pool_row_s2 : row_tgt_s1;
+  // A merged sublist keeps the higher of its two rows, so that merges move
+  // flushed entries only towards rows that the pass has still to visit
+  wire b_row_higher = row_b_s2 > row_tgt_s1;
+  wire [RW-1:0] row_freed = (merge && !b_row_higher) ? row_b_s2 : row_tgt_s1;
+
+  assign row_a_new = (merge && b_row_higher) ? row_b_s2 : ins_empty_s2 ? pool_row_s2 : row_tgt_s1;
   assign count_a_new = count_a_sum;
   assign rank_a_new = is_insert_s1 ? (keep_a_s3[0] ? first_rank_a : entry_x_s2[RANK+:KW]) :
       merge_prev ? first_rank_b : remove_at[0] ? second_rank_a : first_rank_a;
   assign left_a_new = (|(elig_a_s3 & ~lost)) || (x_stays && x_elig_s2) || (merge && any_b);
 
   // Summary of the row written in S6
-  assign row_b_new = ins_new_s2 ? pool_row_s2 : row_b_s2;
-  assign count_b_new = ins_pass_s2 ? count_b_s2 + 1'b1 : {{(CW - 1) {1'b0}}, 1'b1};
+  assign row_b_new = ins_new ? pool_row_s2 : row_b_s2;
+  assign count_b_new = ins_pass ? count_b_s2 + 1'b1 : {{(CW - 1) {1'b0}}, 1'b1};
   assign rank_b_new = passed_rank;
-  assign left_b_new = passed_elig || (ins_pass_s2 && any_b);
+  assign left_b_new = passed_elig || (ins_pass && any_b);
+
+  // SCRUB pointer. A SCRUB that leaves a flushed entry in its row keeps the
+  // pointer, so the next SCRUB takes the same row again.
+  wire more_flush = |(match_any & ~first_flush);
+  wire scrub_again = is_scrub_s1 && (merge ? (row_a_new == scrub_row_s1) && (more_flush || (|seen_b)) :
+      more_flush);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_row_q   <= {RW{1'b0}};
+      scrub_again_q <= 1'b0;
+    end else if (valid_s3 && is_scrub_s1) begin
+      scrub_row_q   <= scrub_again ? scrub_row_q : scrub_row_q + 1'b1;
+      scrub_again_q <= scrub_again;
+    end
+  end
+
+  // Flushed entries are reported only in rows that the pass has already
+  // visited. A flushed entry in any other row is met later in the pass.
+  wire visited_a = (row_a_new < scrub_row_s1) ||
+      (is_scrub_s1 && !scrub_again && (row_a_new == scrub_row_s1));
+  wire visited_b = row_b_new < scrub_row_s1;
+  wire [SL-1:0] seen_to_a = seen_kept | ({SL{x_stays}} & x_match_s2) | ({SL{merge}} & seen_b);
+  wire [SL-1:0] seen_to_b = (pass_x ? x_match_s2 : seen_last) | ({SL{ins_pass}} & seen_b);
+  wire [SL-1:0] seen = ({SL{write_a && visited_a}} & seen_to_a) |
+      ({SL{write_b && visited_b}} & seen_to_b);
 
   // Positions, after the shift of a new or dropped sublist
   wire [N-1:0] next_sel = tgt_s1 << 1;
@@ -625,7 +660,7 @@ module jf_shp_pieo (
 
   assign upd_a_sel = !(valid_s3 && write_a) ? {N{1'b0}} : merge_prev ? prev_sel : tgt_s1;
   assign upd_b_sel = !(valid_s3 && write_b) ? {N{1'b0}} : next_sel;
-  assign upd_ins = !valid_s3 ? {N{1'b0}} : ins_new_s2 ? next_sel :
+  assign upd_ins = !valid_s3 ? {N{1'b0}} : ins_new ? next_sel :
       ins_empty_s2 ? FIRST_POS : {N{1'b0}};
   assign upd_del = !valid_s3 ? {N{1'b0}} : merge_next ? next_sel :
       (merge_prev || drop) ? tgt_s1 : {N{1'b0}};
@@ -644,14 +679,12 @@ module jf_shp_pieo (
       pool_q  <= {N{1'b1}};
       count_q <= {LW{1'b0}};
     end else if (valid_s3) begin
-      if (ins_new_s2 || ins_empty_s2) begin
+      if (ins_new || ins_empty_s2) begin
         pool_q <= pool_q & ~pool_pick_s2;
-      end else if (merge_next) begin
-        pool_q <= pool_q | (FIRST_POS << row_b_s2);
-      end else if (merge_prev || drop) begin
-        pool_q <= pool_q | (FIRST_POS << row_tgt_s1);
+      end else if (merge || drop) begin
+        pool_q <= pool_q | (FIRST_POS << row_freed);
       end
-      if (is_insert_s1) begin
+      if (is_insert_s1 && !stale_last) begin
         count_q <= count_q + 1'b1;
       end else if (removed) begin
         count_q <= count_q - 1'b1;
@@ -753,7 +786,7 @@ module jf_shp_pieo (
       row_b_s4      <= row_b_new;
       land_a_s4     <= upd_a_sel;
       land_b_s4     <= upd_b_sel;
-      ins_pass_s4   <= ins_pass_s2;
+      ins_pass_s4   <= ins_pass;
     end
   end
 
@@ -873,8 +906,8 @@ module jf_shp_pieo (
       ev_valid_q      <= valid_s3;
       ev_seen_q       <= valid_s3 ? seen : {SL{1'b0}};
       ev_pass_start_q <= valid_s3 && pass_start_s1;
-      ev_pass_end_q   <= valid_s3 && pass_end_s1;
-      ev_removed_q    <= valid_s3 && is_scrub_s1 && removed;
+      ev_pass_end_q   <= valid_s3 && is_scrub_s1 && (scrub_row_s1 == LAST_ROW) && !scrub_again;
+      ev_removed_q    <= valid_s3 && ((is_scrub_s1 && removed) || stale_last);
       if (valid_s3 && is_extract_s1) begin
         ext_entry_q <= taken_entry;
         ext_time_q  <= time_s1;
