@@ -15,8 +15,8 @@ namespace jf_shp {
 // Sizes, fields and time
 // ============================================================================
 
-Sizes full_sizes() { return Sizes{4096, 16384}; }
-Sizes small_sizes() { return Sizes{8, 32}; }
+Sizes full_sizes() { return Sizes{4096, 16384, 128, 256}; }
+Sizes small_sizes() { return Sizes{8, 32, 4, 16}; }
 
 EnqFields decode_enq(uint64_t data) {
   EnqFields f;
@@ -132,6 +132,7 @@ void Model::wipe(uint64_t cycle) {
   beats_sent_       = 0;
   discarded_        = 0;
   last_decision_    = 0;
+  deq_idle_         = cycle;
   queues_.assign(sizes_.queues, QueueState());
   queued_ = 0;
   list_.clear();
@@ -255,6 +256,11 @@ bool Model::cycle_known(uint64_t x) const {
   for (const RegOp &op : ops_)
     if (op.write && op.end == UINT64_MAX && op.start <= x) return false;
   if (any_pop_ && last_pop_ >= x) return true;
+
+  // A beat enters the output FIFO at the end of p + 1 and is shown from then
+  // on (section 6.1), so a stream idle and ready in cycle c rules out every
+  // pop up to c - 2
+  if (deq_idle_ >= x + 2) return true;
   return queued_ == 0;
 }
 
@@ -497,6 +503,15 @@ bool Model::surely_eligible(const Entry &e, uint64_t decision) const {
   return !e.eligs.empty();
 }
 
+// A paced entry that became eligible within a few cycles of the lag limit
+bool Model::lag_edge(const Entry &e, uint64_t decision) const {
+  if (decision < ELIG_LAG + 8) return false;
+  uint64_t early = time_.at(decision - ELIG_LAG - 8);
+  for (const Elig &elig : e.eligs)
+    if (elig.immediate || elig.time <= early) return false;
+  return !e.eligs.empty();
+}
+
 // Entries of a queue whose disable may already have committed could be stale
 bool Model::surely_live(const Entry &e, uint64_t decision) const {
   for (const RegOp &op : ops_)
@@ -524,6 +539,7 @@ void Model::check_order(const Entry &taken, uint64_t decision) {
   }
   note("order_checked");
   if (compared) note("order_compared");
+  if (compared && lag_edge(taken, decision)) note("order_lag_edge");
 }
 
 // ============================================================================
@@ -656,7 +672,8 @@ void Model::disable_queue(uint32_t q, uint64_t x) {
   for (const Walk &w : walks_) from = std::max(from, w.done);
   uint64_t done = from + (4 * uint64_t(count) + 2) / 3 + 4;
   if (count) walks_.push_back(Walk{start, count, done, 0});
-  qs.flush_until = done + FLUSH_SCRUB_BOUND + 64;
+  // Two SCRUB passes of this build's rows and period, from the walk's end
+  qs.flush_until = done + flush_bound();
   flushing_.insert(q);
   note("disable");
 }

@@ -6,6 +6,7 @@
 #define JF_SHP_MODEL_H
 
 #include <cstdint>
+#include <algorithm>
 #include <deque>
 #include <map>
 #include <set>
@@ -23,6 +24,8 @@ namespace jf_shp {
 struct Sizes {
   uint32_t queues;
   uint32_t descs;
+  uint32_t rows;
+  uint32_t scrub_period;
 };
 
 Sizes full_sizes();
@@ -47,7 +50,7 @@ constexpr uint64_t REINSERT_VISIBLE_MIN = 16;
 constexpr uint64_t REINSERT_VISIBLE_MAX = 144;
 constexpr uint64_t ELIG_LAG             = 7;
 constexpr uint64_t WALK_START           = 2;
-constexpr uint64_t FLUSH_SCRUB_BOUND    = 2 * 128 * 256;
+constexpr uint64_t FLUSH_END_SLACK      = 15;
 constexpr uint32_t FLUSH_SLOTS          = 8;
 constexpr uint64_t TIME_STEP_MAX        = 4096;
 constexpr uint64_t INIT_CYCLES_MAX      = 4200;
@@ -273,6 +276,7 @@ public:
   void enq_accept(uint64_t cycle, uint64_t data);
   void rsp_seen(uint64_t data, uint64_t first_valid);
   void deq_seen(uint64_t cycle, uint64_t data, uint32_t tuser, uint64_t first_valid);
+  void deq_idle(uint64_t cycle) { deq_idle_ = std::max(deq_idle_, cycle); }
 
   // Register accesses, one at a time. The request returns the bresp or rresp
   // codes allowed (bit 0 OKAY, bit 2 SLVERR) and an id for the response.
@@ -296,6 +300,10 @@ public:
   uint32_t qsel() const { return qsel_; }
   const QueueState &queue(uint32_t q) const { return queues_[q]; }
   size_t list_size() const { return list_.size(); }
+  uint64_t stale_made() const { return stale_made_; }
+  uint64_t flush_bound() const {
+    return 2 * uint64_t(sizes_.rows) * sizes_.scrub_period + FLUSH_END_SLACK;
+  }
   size_t reads_unchecked() const {
     size_t count = 0;
     for (const RegOp &op : ops_)
@@ -344,6 +352,7 @@ private:
   void make_entry(uint32_t q, int kind, uint32_t rank, uint64_t x, uint64_t lo, uint64_t hi);
   bool surely_eligible(const Entry &e, uint64_t decision) const;
   bool surely_live(const Entry &e, uint64_t decision) const;
+  bool lag_edge(const Entry &e, uint64_t decision) const;
   void check_order(const Entry &taken, uint64_t decision);
   uint32_t qctrl_value(uint32_t q) const;
 
@@ -378,6 +387,7 @@ private:
   uint64_t beats_sent_ = 0;
   uint64_t discarded_ = 0;
   uint64_t last_decision_ = 0;
+  uint64_t deq_idle_ = 0;
 
   // Block state
   std::vector<QueueState> queues_;

@@ -112,6 +112,17 @@ void Harness::tick() {
   }
 }
 
+// Only before the first cycle, because time_ns must never decrease
+void Harness::set_start_time(uint64_t time_ns) {
+  if (cycle != 0) {
+    fail("start time set after the first cycle");
+    return;
+  }
+  time_now      = time_ns & TIME_MASK;
+  top_->time_ns = time_now;
+  top_->eval();
+}
+
 void Harness::run(uint64_t cycles) {
   for (uint64_t i = 0; i < cycles; i++) tick();
 }
@@ -281,7 +292,7 @@ void Harness::advance_time() {
     time_now += time_fraction_ / 100;
     time_fraction_ %= 100;
   } else {
-    time_now += pick(1, knobs.time_step_max);
+    time_now += pick(knobs.time_step_min, knobs.time_step_max);
   }
 }
 
@@ -522,7 +533,11 @@ void Harness::post(const Sample &s) {
     model.rsp_seen(s.rsp_data, rsp_first_valid_);
     last_progress = cycle;
   }
-  if (deq_started) model.deq_seen(cycle, s.deq_data, s.deq_user, cycle);
+  if (deq_started) {
+    deq_log.push_back(DeqBeat{cycle, s.deq_data, s.deq_user});
+    model.deq_seen(cycle, s.deq_data, s.deq_user, cycle);
+  }
+  if (!s.deq_valid && drive_deq_ready_) model.deq_idle(cycle);
   if (s.deq_fire) {
     deq_beats++;
     last_progress = cycle;
@@ -553,6 +568,7 @@ void Harness::post(const Sample &s) {
     if (op.requested && s.bvalid && s.bready) {
       op.resp = s.bresp;
       op.done = true;
+      op.response_cycle = cycle;
       if (!((op.allowed >> s.bresp) & 1))
         fail("write of offset %03x answered %d, expected %s", op.addr, s.bresp,
              op.allowed == 4 ? "SLVERR" : "OKAY");
@@ -573,6 +589,7 @@ void Harness::post(const Sample &s) {
       op.rdata = s.rdata;
       op.resp  = s.rresp;
       op.done  = true;
+      op.response_cycle = cycle;
       if (!((op.allowed >> s.rresp) & 1))
         fail("read of offset %03x answered %d, expected %s", op.addr, s.rresp,
              op.allowed == 4 ? "SLVERR" : "OKAY");

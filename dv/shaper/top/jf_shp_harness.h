@@ -33,7 +33,8 @@ constexpr bool SMALL_BUILD = false;
 // Stimulus settings
 // ============================================================================
 
-// TIME_CLOCK advances 2.78 ns per cycle, TIME_STEP by 1 to time_step_max ns
+// TIME_CLOCK advances 2.78 ns per cycle, TIME_STEP by time_step_min to
+// time_step_max ns
 enum TimeMode {
   TIME_CLOCK,
   TIME_STEP
@@ -46,6 +47,7 @@ struct Knobs {
   double   axi_valid     = 1.0;
   double   axi_ready     = 1.0;
   int      time_mode     = TIME_CLOCK;
+  uint64_t time_step_min = 1;
   uint64_t time_step_max = TIME_STEP_MAX;
   int      probe_every   = 16;
   uint64_t watchdog      = 40000;
@@ -67,6 +69,7 @@ struct AxiOp {
   uint64_t model_id = 0;
   int      allowed  = 0;
   uint64_t request_cycle = 0;
+  uint64_t response_cycle = 0;
   bool     response_seen = false;
   bool     done  = false;
   bool     lost  = false;
@@ -88,6 +91,7 @@ public:
   // Clocking
   void tick();
   void run(uint64_t cycles);
+  void set_start_time(uint64_t time_ns);
   bool run_until(const std::function<bool()> &done, uint64_t limit, const char *what);
 
   // Reset, with a beat and two register accesses waiting from the first
@@ -138,6 +142,14 @@ public:
   // Port events of the last cycle
   bool enq_fired = false;
   bool deq_started = false;
+
+  // Dequeue beats as they first showed valid
+  struct DeqBeat {
+    uint64_t cycle;
+    uint64_t data;
+    uint32_t user;
+  };
+  std::vector<DeqBeat> deq_log;
   uint64_t last_progress = 0;
   uint64_t deq_beats = 0;
 

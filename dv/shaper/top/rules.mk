@@ -3,9 +3,9 @@
 # ============================================================================
 
 SHP_TOP_CPP     := dv/shaper/model/jf_shp_model.cpp dv/shaper/top/jf_shp_harness.cpp \
-                   dv/shaper/top/jf_shp_tests.cpp
+                   dv/shaper/top/jf_shp_tests.cpp dv/shaper/top/jf_shp_tests_corner.cpp
 SHP_TOP_HEADERS := dv/shaper/model/jf_shp_model.h dv/shaper/top/jf_shp_harness.h \
-                   sw/jf_shaper_regs.h
+                   dv/shaper/pieo/jf_shp_pieo_model.h sw/jf_shaper_regs.h
 SHP_TOP_SVA     := $(wildcard dv/sva/shaper/*.sv)
 SHP_TOP_DEPS    := $(SHP_TOP_CPP) $(SHP_TOP_HEADERS) $(SHP_TOP_SVA) $(RTL_SOURCES) \
                    $(wildcard rtl/lib/*.v)
@@ -48,3 +48,18 @@ $(foreach s,1 2 3,$(eval $(call shp_top_test,main_path,small,$(s),300)))
 $(eval $(call shp_top_test,main_path,full,1,600))
 $(foreach b,small full,$(eval $(call shp_top_test,latency_idle,$(b),1,300)))
 $(foreach b,small full,$(eval $(call shp_top_test,lone_queue,$(b),1,300)))
+
+# Directed corner cases (cc) and design review findings (dr), on the small
+# build where it reaches the case and on the full build where it needs more
+# than 8 entries
+SHP_CORNER_SMALL := cc_full_head cc_extract_merge cc_equal_ranks cc_elig_in_flight \
+                    cc_time_wrap cc_long_eligible cc_reset_bit31 cc_flush_moved \
+                    cc_disable_reinsert cc_flush_in_flight cc_enq_last_extract cc_rate_write \
+                    cc_reset_traffic dr_s2_rate_lag dr_s3_reinsert_wrap dr_s4_tat_scrub \
+                    dr_s5_tat_forward dr_s6_pace_accuracy dr_s7_flush_churn dr_s8_ha_burst \
+                    dr_s10_merge dr_s11_scrub_slot dr_s12_empty_flush dr_s13_busy_row \
+                    dr_s14_shared_row dr_s15_flush_pattern dr_s16_queue_count dr_s17_starved_row
+SHP_CORNER_FULL  := cc_full_tail cc_full_next_full cc_all_queues dr_s1_pool_pattern
+
+$(foreach t,$(SHP_CORNER_SMALL),$(eval $(call shp_top_test,$(t),small,1,300)))
+$(foreach t,$(SHP_CORNER_FULL),$(eval $(call shp_top_test,$(t),full,1,600)))
