@@ -51,19 +51,12 @@ module jf_shp_pieo (
   localparam integer OW     = JF_SHP_OP_W;
   localparam integer RANK   = JF_SHP_ENT_RANK_LSB;
   localparam integer ELIG   = JF_SHP_ENT_ELIG_LSB;
-  localparam integer GEN    = JF_SHP_ENT_GEN_LSB;
   localparam integer LAG    = JF_SHP_LAG_BIT;
   localparam integer WAIT_W = 2;
-  // verilog_format: on
-
-  // verilog_format: off
-  localparam integer PAIR_LIMIT = E + 1;
   localparam integer LAST_INDEX = N - 1;
   localparam integer WAIT_COUNT = JF_SHP_OP_INTERVAL - 2;
   // verilog_format: on
 
-  localparam [CW-1:0] FULL = E[CW-1:0];
-  localparam [CW:0] PAIR_MAX = PAIR_LIMIT[CW:0];
   localparam [RW-1:0] LAST_ROW = LAST_INDEX[RW-1:0];
   localparam [WAIT_W-1:0] OP_WAIT = WAIT_COUNT[WAIT_W-1:0];
   localparam [TW-1:0] LAG_SPAN = 1 << LAG;
@@ -104,38 +97,6 @@ module jf_shp_pieo (
       for (step = 1; step < E; step = step * 2) begin
         below_e = below_e | (below_e << step);
       end
-    end
-  endfunction
-
-  function [N-1:0] below_n;
-    input [N-1:0] bits;
-    integer step;
-    begin
-      below_n = bits << 1;
-      for (step = 1; step < N; step = step * 2) begin
-        below_n = below_n | (below_n << step);
-      end
-    end
-  endfunction
-
-  function [RW-1:0] encode_n;
-    input [N-1:0] onehot;
-    integer pos;
-    begin
-      encode_n = {RW{1'b0}};
-      for (pos = 0; pos < N; pos = pos + 1) begin
-        encode_n = encode_n | ({RW{onehot[pos]}} & pos[RW-1:0]);
-      end
-    end
-  endfunction
-
-  // Entry with its eligibility time replaced
-  function [EW-1:0] with_time;
-    input [EW-1:0] entry;
-    input [TW-1:0] value;
-    begin
-      with_time = entry;
-      with_time[ELIG+:TW] = value;
     end
   endfunction
 
@@ -284,146 +245,113 @@ module jf_shp_pieo (
   );
 
   // ==========================================================================
-  // S1: neighbour, pool row, new entry
+  // S1 and S2: row reads and row A compares
   // ==========================================================================
 
-  wire is_insert_s1 = kind_s1 == JF_SHP_OP_INSERT;
-  wire is_extract_s1 = kind_s1 == JF_SHP_OP_EXTRACT;
-  wire is_scrub_s1 = kind_s1 == JF_SHP_OP_SCRUB;
-  wire remove_op_s1 = (is_extract_s1 || is_scrub_s1) && found_s1;
-  wire full_s1 = count_tgt_s1 == FULL;
-  wire room_next_s1 = has_next_s1 && (count_next_s1 != FULL);
-  wire [CW:0] pair_next_s1 = {1'b0, count_tgt_s1} + {1'b0, count_next_s1};
-  wire [CW:0] pair_prev_s1 = {1'b0, count_prev_s1} + {1'b0, count_tgt_s1};
+  wire            is_insert_s1 = kind_s1 == JF_SHP_OP_INSERT;
+  wire            is_extract_s1 = kind_s1 == JF_SHP_OP_EXTRACT;
+  wire            is_scrub_s1 = kind_s1 == JF_SHP_OP_SCRUB;
+  wire [  TW-1:0] clamp_s1 = time_s1 - LAG_SPAN;
 
-  // Before a removal every pair holds more than a row, so only a pair of
-  // exactly one row plus one can merge. The next sublist is tried first.
-  wire merge_next_ok_s1 = remove_op_s1 && has_next_s1 && (pair_next_s1 <= PAIR_MAX);
-  wire merge_prev_ok_s1 = remove_op_s1 && !merge_next_ok_s1 && has_prev_s1 &&
-      (pair_prev_s1 <= PAIR_MAX);
-
-  wire ins_empty_s1 = is_insert_s1 && empty_s1;
-  wire ins_plain_s1 = is_insert_s1 && !empty_s1 && !full_s1;
-  wire ins_pass_s1 = is_insert_s1 && !empty_s1 && full_s1 && room_next_s1;
-  wire ins_new_s1 = is_insert_s1 && !empty_s1 && full_s1 && !room_next_s1;
-  wire use_next_s1 = ins_pass_s1 || merge_next_ok_s1;
-  wire read_b_s1 = use_next_s1 || merge_prev_ok_s1;
-  wire [CW-1:0] count_b_s1 = use_next_s1 ? count_next_s1 : count_prev_s1;
-
-  // Free row pool
-  reg [N-1:0] pool_q;
-  wire [N-1:0] pool_pick = pool_q & ~below_n(pool_q);
-
-  // Time clamp value and the new entry's compares
-  wire [TW-1:0] clamp_s1 = time_s1 - LAG_SPAN;
-  wire [TW-1:0] x_time = entry_x_s1[ELIG+:TW];
-  wire [TW-1:0] x_past = time_s1 - x_time;
-  wire x_elig_s1 = !x_past[TW-1];
-  wire x_lag_s1 = x_elig_s1 && (|x_past[TW-2:LAG]);
-  wire [SL-1:0] x_match_s1;
-
-  genvar i;
-  genvar s;
-  generate
-    for (s = 0; s < SL; s = s + 1) begin : g_x_match
-      assign x_match_s1[s] = flush_slot_valid[s] &&
-          (entry_x_s1[JF_SHP_ENT_QUEUE_LSB+:QW] == flush_slot_queue[s*QW+:QW]) &&
-          (entry_x_s1[GEN+:GW] == flush_slot_gen[s*GW+:GW]);
-    end
-  endgenerate
-
-  wire [E-1:0] a_valid_s1;
-  wire [E-1:0] b_valid_s1;
-
-  generate
-    for (i = 0; i < E; i = i + 1) begin : g_valid
-      localparam [CW-1:0] POS = i;
-      assign a_valid_s1[i] = count_tgt_s1 > POS;
-      assign b_valid_s1[i] = count_b_s1 > POS;
-    end
-  endgenerate
+  reg  [   N-1:0] pool_q;
 
   // Write registers of the op before, for the read bypass
-  reg          wr1_en_q;
-  reg          wr2_en_q;
-  reg [RW-1:0] wr1_row_q;
-  reg [RW-1:0] wr2_row_q;
-  reg [XW-1:0] wr1_data_q;
-  reg [XW-1:0] wr2_data_q;
+  reg             wr1_en_q;
+  reg             wr2_en_q;
+  reg  [  RW-1:0] wr1_row_q;
+  reg  [  RW-1:0] wr2_row_q;
+  reg  [  XW-1:0] wr1_data_q;
+  reg  [  XW-1:0] wr2_data_q;
 
-  reg          ins_empty_s2;
-  reg          ins_plain_s2;
-  reg          ins_pass_s2;
-  reg          ins_new_s2;
-  reg          remove_op_s2;
-  reg          merge_next_ok_s2;
-  reg          merge_prev_ok_s2;
-  reg          use_next_s2;
-  reg          read_b_s2;
-  reg [RW-1:0] row_b_s2;
-  reg [CW-1:0] count_b_s2;
-  reg [ N-1:0] pool_pick_s2;
-  reg [RW-1:0] pool_row_s2;
-  reg [ E-1:0] a_valid_s2;
-  reg [ E-1:0] b_valid_s2;
-  reg          bypass_a1_s2;
-  reg          bypass_a2_s2;
-  reg          x_elig_s2;
-  reg [SL-1:0] x_match_s2;
-  reg [EW-1:0] entry_x_s2;
-  reg          pop_warn_q;
+  wire            ins_empty_s2;
+  wire            ins_plain_s2;
+  wire            ins_pass_s2;
+  wire            ins_new_s2;
+  wire            remove_op_s2;
+  wire            merge_next_ok_s2;
+  wire            merge_prev_ok_s2;
+  wire            use_next_s2;
+  wire            read_b_s2;
+  wire [  RW-1:0] row_b_s2;
+  wire [  CW-1:0] count_b_s2;
+  wire [   N-1:0] pool_pick_s2;
+  wire [  RW-1:0] pool_row_s2;
+  wire [   E-1:0] a_valid_s2;
+  wire [   E-1:0] b_valid_s2;
+  wire            x_elig_s2;
+  wire [  SL-1:0] x_match_s2;
+  wire [  EW-1:0] entry_x_s2;
+  wire [  XW-1:0] row_a_s3;
+  wire [   E-1:0] elig_a_s3;
+  wire [E*SL-1:0] match_a_s3;
+  wire [   E-1:0] keep_a_s3;
+  wire            bypass_b1_s3;
+  wire            bypass_b2_s3;
+  wire [  XW-1:0] ram_rd_data;
+
+  jf_shp_pieo_read u_read (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .valid_s1        (valid_s1),
+      .valid_s2        (valid_s2),
+      .kind_s1         (kind_s1),
+      .found_s1        (found_s1),
+      .empty_s1        (empty_s1),
+      .has_next_s1     (has_next_s1),
+      .has_prev_s1     (has_prev_s1),
+      .row_tgt_s1      (row_tgt_s1),
+      .row_next_s1     (row_next_s1),
+      .row_prev_s1     (row_prev_s1),
+      .count_tgt_s1    (count_tgt_s1),
+      .count_next_s1   (count_next_s1),
+      .count_prev_s1   (count_prev_s1),
+      .entry_x_s1      (entry_x_s1),
+      .time_s1         (time_s1),
+      .clamp_s1        (clamp_s1),
+      .pool            (pool_q),
+      .flush_slot_valid(flush_slot_valid),
+      .flush_slot_queue(flush_slot_queue),
+      .flush_slot_gen  (flush_slot_gen),
+      .wr1_en          (wr1_en_q),
+      .wr2_en          (wr2_en_q),
+      .wr1_row         (wr1_row_q),
+      .wr2_row         (wr2_row_q),
+      .wr1_data        (wr1_data_q),
+      .wr2_data        (wr2_data_q),
+      .ram_rd_data     (ram_rd_data),
+      .ins_empty_s2    (ins_empty_s2),
+      .ins_plain_s2    (ins_plain_s2),
+      .ins_pass_s2     (ins_pass_s2),
+      .ins_new_s2      (ins_new_s2),
+      .remove_op_s2    (remove_op_s2),
+      .merge_next_ok_s2(merge_next_ok_s2),
+      .merge_prev_ok_s2(merge_prev_ok_s2),
+      .use_next_s2     (use_next_s2),
+      .read_b_s2       (read_b_s2),
+      .row_b_s2        (row_b_s2),
+      .count_b_s2      (count_b_s2),
+      .pool_pick_s2    (pool_pick_s2),
+      .pool_row_s2     (pool_row_s2),
+      .a_valid_s2      (a_valid_s2),
+      .b_valid_s2      (b_valid_s2),
+      .x_elig_s2       (x_elig_s2),
+      .x_match_s2      (x_match_s2),
+      .entry_x_s2      (entry_x_s2),
+      .row_a_s3        (row_a_s3),
+      .elig_a_s3       (elig_a_s3),
+      .match_a_s3      (match_a_s3),
+      .keep_a_s3       (keep_a_s3),
+      .bypass_b1_s3    (bypass_b1_s3),
+      .bypass_b2_s3    (bypass_b2_s3)
+  );
+
+  reg pop_warn_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ins_empty_s2     <= 1'b0;
-      ins_plain_s2     <= 1'b0;
-      ins_pass_s2      <= 1'b0;
-      ins_new_s2       <= 1'b0;
-      remove_op_s2     <= 1'b0;
-      merge_next_ok_s2 <= 1'b0;
-      merge_prev_ok_s2 <= 1'b0;
-      use_next_s2      <= 1'b0;
-      read_b_s2        <= 1'b0;
-      row_b_s2         <= {RW{1'b0}};
-      count_b_s2       <= {CW{1'b0}};
-      pool_pick_s2     <= {N{1'b0}};
-      pool_row_s2      <= {RW{1'b0}};
-      a_valid_s2       <= {E{1'b0}};
-      b_valid_s2       <= {E{1'b0}};
-      bypass_a1_s2     <= 1'b0;
-      bypass_a2_s2     <= 1'b0;
-      x_elig_s2        <= 1'b0;
-      x_match_s2       <= {SL{1'b0}};
-      pop_warn_q       <= 1'b0;
+      pop_warn_q <= 1'b0;
     end else begin
-      if (valid_s1) begin
-        ins_empty_s2     <= ins_empty_s1;
-        ins_plain_s2     <= ins_plain_s1;
-        ins_pass_s2      <= ins_pass_s1;
-        ins_new_s2       <= ins_new_s1;
-        remove_op_s2     <= remove_op_s1;
-        merge_next_ok_s2 <= merge_next_ok_s1;
-        merge_prev_ok_s2 <= merge_prev_ok_s1;
-        use_next_s2      <= use_next_s1;
-        read_b_s2        <= read_b_s1;
-        row_b_s2         <= use_next_s1 ? row_next_s1 : row_prev_s1;
-        count_b_s2       <= count_b_s1;
-        pool_pick_s2     <= pool_pick;
-        pool_row_s2      <= encode_n(pool_pick);
-        a_valid_s2       <= a_valid_s1;
-        b_valid_s2       <= b_valid_s1;
-        bypass_a1_s2     <= wr1_en_q && (wr1_row_q == row_tgt_s1);
-        bypass_a2_s2     <= wr2_en_q && (wr2_row_q == row_tgt_s1);
-        x_elig_s2        <= x_elig_s1;
-        x_match_s2       <= x_match_s1;
-      end
       pop_warn_q <= valid_s1 && is_extract_s1 && found_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid_s1) begin
-      entry_x_s2 <= with_time(entry_x_s1, x_lag_s1 ? clamp_s1 : x_time);
     end
   end
 
@@ -441,7 +369,6 @@ module jf_shp_pieo (
   wire          ram_wr_en = (valid_s5 && wr1_en_q) || (valid_s6 && wr2_en_q);
   wire [RW-1:0] ram_wr_row = valid_s6 ? wr2_row_q : wr1_row_q;
   wire [XW-1:0] ram_wr_data = valid_s6 ? wr2_data_q : wr1_data_q;
-  wire [XW-1:0] ram_rd_data;
 
   jf_ram_1r1w #(
       .DEPTH (N),
@@ -456,68 +383,6 @@ module jf_shp_pieo (
       .rd_addr(ram_rd_row),
       .rd_data(ram_rd_data)
   );
-
-  // ==========================================================================
-  // S2: row A compares
-  // ==========================================================================
-
-  wire [XW-1:0] row_a_s2 = bypass_a1_s2 ? wr1_data_q : bypass_a2_s2 ? wr2_data_q : ram_rd_data;
-  wire [E-1:0] elig_a_s2;
-  wire [E-1:0] lag_a_s2;
-  wire [E*SL-1:0] match_a_s2;
-  wire [E-1:0] keep_a_s2;
-  wire [XW-1:0] row_a_clamped_s2;
-
-  jf_shp_pieo_scan u_scan_a (
-      .time_t    (time_s1),
-      .row_data  (row_a_s2),
-      .row_valid (a_valid_s2),
-      .slot_valid(flush_slot_valid),
-      .slot_queue(flush_slot_queue),
-      .slot_gen  (flush_slot_gen),
-      .elig      (elig_a_s2),
-      .lag       (lag_a_s2),
-      .match     (match_a_s2)
-  );
-
-  generate
-    for (i = 0; i < E; i = i + 1) begin : g_row_a
-      wire [EW-1:0] entry = row_a_s2[i*EW+:EW];
-      assign keep_a_s2[i] = a_valid_s2[i] && (entry[RANK+:KW] <= entry_x_s1[RANK+:KW]);
-      assign row_a_clamped_s2[i*EW+:EW] = with_time(
-          entry, lag_a_s2[i] ? clamp_s1 : entry[ELIG+:TW]
-      );
-    end
-  endgenerate
-
-  reg [XW-1:0] row_a_s3;
-  reg [E-1:0] elig_a_s3;
-  reg [E*SL-1:0] match_a_s3;
-  reg [E-1:0] keep_a_s3;
-  reg bypass_b1_s3;
-  reg bypass_b2_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      elig_a_s3    <= {E{1'b0}};
-      match_a_s3   <= {(E * SL) {1'b0}};
-      keep_a_s3    <= {E{1'b0}};
-      bypass_b1_s3 <= 1'b0;
-      bypass_b2_s3 <= 1'b0;
-    end else if (valid_s2) begin
-      elig_a_s3    <= elig_a_s2;
-      match_a_s3   <= match_a_s2;
-      keep_a_s3    <= keep_a_s2;
-      bypass_b1_s3 <= wr1_en_q && (wr1_row_q == row_b_s2);
-      bypass_b2_s3 <= wr2_en_q && (wr2_row_q == row_b_s2);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid_s2) begin
-      row_a_s3 <= row_a_clamped_s2;
-    end
-  end
 
   // ==========================================================================
   // S3: positions, summaries and pointer-array update
@@ -540,6 +405,9 @@ module jf_shp_pieo (
       .lag       (lag_b_s3),
       .match     (match_b_s3)
   );
+
+  genvar i;
+  genvar s;
 
   // Removal position: first eligible entry, or first flushed entry
   wire [E-1:0] first_elig = elig_a_s3 & ~below_e(elig_a_s3);
