@@ -11,6 +11,7 @@ rtl/shaper/jf_shp_sched.v
 rtl/shaper/jf_shp_pieo_scan.v
 rtl/shaper/jf_shp_pieo_emin.v
 rtl/shaper/jf_shp_pieo_build.v
+rtl/shaper/jf_shp_pieo_read.v
 rtl/shaper/jf_shp_pieo_ptr.v
 rtl/shaper/jf_shp_pieo.v
 rtl/shaper/jf_shp_deq.v
