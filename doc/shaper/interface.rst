@@ -24,7 +24,7 @@ small build with 8 queues, 32 descriptors and 4 sublists of 4 entries exists
 for proofs and unit tests. It follows the same rules with its own sizes: the
 queue limit of BAD_QUEUE, QDROPPED, QSEL and QUEUE_COUNT is 8, the cap after
 initialization and the reset value of FREE_COUNT are 32, and a SCRUB comes
-every 16 cycles instead of 256.
+every 64 cycles instead of 256.
 
 2 Ports
 =======
@@ -347,8 +347,11 @@ beat. At the commit:
   dropped before it enters the list.
 
 The queue is flushing (QCTRL.FLUSHING) from *d* until its walk is done and no
-entry of its old generation remains in the list, which takes at most the walk
-and two passes of the SCRUB operation (2 x 128 x 256 cycles) plus 15 cycles. At most 8
+entry of its old generation remains in the list. This takes at most the walk
+and two passes of the SCRUB operation plus 48 cycles. A pass visits the 128
+rows one SCRUB at a time, 256 cycles apart, and visits a row once more for
+each further flushed entry it holds, so two passes take at most
+2 x (128 + 7) x 256 cycles (2 x (4 + 7) x 64 in the small build). At most 8
 queues flush at a time. A disable that finds 8 queues flushing waits, and its
 write response is returned when it commits.
 
@@ -399,7 +402,7 @@ Offset  Name             Type Reset   Content
 0x050   CNT_DISABLED     RO   0       DISABLED responses
 0x054   CNT_SENT         RO   0       descriptors sent (pops that were not stale)
 0x058   CNT_STALE        RO   0       stale entries dropped by a pop or before an INSERT
-0x05C   CNT_SCRUBBED     RO   0       stale entries removed from the list by SCRUB
+0x05C   CNT_SCRUBBED     RO   0       flushed entries removed from the list
 0x060   CNT_FLUSHED      RO   0       descriptors returned by the walker
 ======= ================ ==== ======= ==================================================
 

@@ -195,21 +195,40 @@ INSERT   target is the last sublist whose smallest rank is at most the new
 EXTRACT  the first sublist that is eligible; in it the first entry whose
          eligibility time is not after *t*, which is removed and returned. An
          empty result when no sublist is eligible.
-SCRUB    the next row in row-number order, if in use: removes the first
-         entry that matches a flush slot in use.
+SCRUB    the row under the SCRUB pointer, if in use: removes the first
+         entry that matches a flush slot in use and rewrites the row. The
+         pointer advances in row-number order unless a flushed entry is left
+         in the row, so a row with several flushed entries is scrubbed again
+         by the next SCRUB.
 ======== =====================================================================
 
 An EXTRACT or SCRUB that removes an entry merges its sublist with a neighbour
 when the two then hold 64 entries or fewer. Before the removal every pair
 held 65 or more, so only a pair that held exactly 65 can merge, and the
 neighbour is chosen at the select from the counts (the next sublist first).
-A sublist left empty is dropped. The merged row keeps the row of the earlier
-sublist, and the other row returns to the pool.
+A sublist that the removal leaves empty is dropped without a merge, and its
+row returns to the pool. A merged sublist keeps the higher-numbered of its
+two rows, and the other row returns to the pool. A new row is the
+lowest-numbered free row.
 
 Every row that an op writes gets two actions. An eligibility time lagging *t*
-by 2^29 ns or more is set to *t* - 2^29, and every entry matching a flush
-slot in use sets that slot's seen flag in the op's event, except the entry
-that a SCRUB removes. INSERT and EXTRACT remove no flushed entry.
+by 2^29 ns or more is set to *t* - 2^29, and an entry matching a flush slot
+in use sets that slot's seen flag in the op's event when the row has already
+been visited by the current SCRUB pass (a row number below the SCRUB pointer
+at the select, or the SCRUB's own row when that SCRUB advances the pointer).
+An entry that the op removes is never reported. The only flushed entries
+removed are one per SCRUB and the last entry of a full INSERT target that
+would be passed on while it matches a flush slot: that entry is dropped
+instead, the target stays full and ``pieo_ev_removed`` is raised. An
+EXTRACT removes no flushed entry except the one it returns, which the pop
+drops as stale.
+
+These rules move a flushed entry only towards rows that the pass has not
+yet visited (a pass-on moves to a later position, a merge keeps the higher
+row, a new row is taken only when no flushed entry is passed on), so a pass
+that starts after a slot was filled removes every entry of that slot and
+ends with its seen flag clear. The returned EXTRACT entry carries its
+eligibility time after the clamp at *t*.
 
 5.3 Op pipeline
 ---------------
@@ -224,34 +243,45 @@ Stage Work
 ===== =======================================================================
 S0    select on the pointer array: target position (thermometer of smallest
       ranks for INSERT, first eligible position for EXTRACT, row match for
-      SCRUB), its row, registered with the counts of the target and both
-      neighbours
-S1    row A (target) read, neighbour choice and row B address, new row from
-      the pool
-S2    row B read, row A data with per-entry rank compare, eligibility
-      compare, lag compare and flush match, registered as vectors
-S3    positions (insert, first eligible, first flush match), new counts,
-      smallest ranks and eligible-left bits, pointer-array update (shift for
-      a new or merged row), the extracted entry; row B data registered
-S4    write data of rows A and B (insert, removal, pass-on, merge concat),
-      time clamp, EXTRACT result and op event on the output registers
-S5    row A write, smallest eligibility time of both rows, first half
-S6    row B write, second half, pointer-array update of both times
+      SCRUB), one-hot muxes of the rows and counts of the target and both
+      neighbours, registered
+S1    merge neighbour and pass-on choice from the counts, row A read, pool
+      pick, compares of an INSERT's own entry, row A bypass select
+S2    row A data (RAM or bypass) with per-entry rank, eligibility, lag and
+      flush compares and the clamp, registered; row B read and bypass select
+S3    first positions (insert, first eligible, first flush match), row B
+      per-entry compares, new counts, smallest ranks and eligible-left bits,
+      pointer-array and pool update, first level of the time tree, EXTRACT
+      result and op event into the output registers
+S4    write data of rows A and B (row B clamp, insert, removal, pass-on,
+      merge shift) into the write registers, time tree level 2
+S5    row A write, time tree level 3
+S6    row B write, pointer-array update of the smallest times
 ===== =======================================================================
 
 The next op reads in its S1 and S2 the rows that this op writes in S5 and
 S6, so the row read data passes a bypass from the write registers of the op
-before. The smallest eligibility time of a 64-entry row is a six-level tree
-of modular compares and takes S5 and S6. Until it lands, the pointer array
+before. Row B gets the same per-entry eligibility, lag and flush compares in
+S3 as row A in S2, and an INSERT's own entry is compared in S1. The smallest
+eligibility time of a row is not formed over the written row, because a
+six-level tree of 32-bit modular compares does not fit two cycles. It runs
+over row A's clamped times as registered in S3, with the removed or
+passed-on entry masked out and one substituted leaf (the new entry of an
+INSERT, or for a merge the neighbour's smallest time from the pointer array,
+which is exact by S3), as three levels of 4-way compares, one in each of S4,
+S5 and S6. A row that receives a passed-on entry takes the smaller of its
+pointer-array time and that entry's time. Until it lands, the pointer array
 counts the row as eligible only when the op's eligible-left bit is set, so
 the op selected 4 cycles later never passes over an entry that was eligible
 at this op's decision time. An EXTRACT in S0 of cycle *s* therefore sees
 every entry eligible at *t* of an op selected in *s* - 6 or later, which gives
 the lag of 7 cycles of the interface specification.
 
-A SCRUB is issued every 256 cycles and steps the row number, so a pass over
-all 128 rows takes 32,768 cycles. The SCRUB of row 0 starts a pass, and the
-SCRUB of row 127 ends it, both reported in the op event.
+A SCRUB is issued every 256 cycles and normally steps the row number, so a
+pass over all 128 rows takes 32,768 cycles, plus 256 cycles for each repeat
+of a row. The first SCRUB of row 0 starts a pass, and the SCRUB of row 127
+that advances the pointer ends it, both reported in the op event.
+``pieo_count`` is updated at the end of S3.
 
 6 Flush (jf_shp_flush)
 ======================
@@ -356,7 +386,7 @@ pieo_ev_valid       1          op event, in S4
 pieo_ev_seen        8          flush slots matched in the rows written
 pieo_ev_pass_start  1          the op was the SCRUB of row 0
 pieo_ev_pass_end    1          the op was the SCRUB of the last row
-pieo_ev_removed     1          the SCRUB removed an entry
+pieo_ev_removed     1          the op removed a flushed entry (SCRUB, or INSERT pass-on)
 pieo_count          QCOUNT_W   entries in the list
 deq_credit          1          a beat left m_deq
 =================== ========== ======================================================
@@ -450,10 +480,17 @@ given.
 * Pops and per-queue register operations take slots of the enqueue pipeline.
   One pipeline orders beats, pops and disables exactly without replica
   tables. The enqueue stream takes one beat per cycle except in those slots.
-* Only SCRUB removes flushed entries. An EXTRACT that also removed a flushed
-  entry could leave two adjacent sublists at 64 entries (design review
-  finding S9), and one data-dependent removal per row keeps the op loop short.
-  A flush still ends after its walk and at most two SCRUB passes.
+* Flushed entries are removed by SCRUB, one per visit with the row visited
+  again while one is left, and by an INSERT that would pass one on. An
+  EXTRACT that also removed a flushed entry could leave two adjacent sublists
+  at 64 entries (design review finding S9), and one data-dependent removal
+  per row keeps the op loop short. Seen flags count only rows the pass has
+  visited, and flushed entries move only towards rows it has not, so a flush
+  ends after its walk and at most two SCRUB passes.
+* The smallest eligibility time of a written row is formed from row A's
+  registered times with one substituted leaf, not over the written row,
+  because a six-level tree of 32-bit modular compares does not fit S5 and
+  S6.
 * The neighbour row is read one cycle after the target row through the same
   port, so the rows need no second copy.
 * The walker runs from both ends of the list through next and previous

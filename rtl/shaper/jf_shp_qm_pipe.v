@@ -327,8 +327,10 @@ module jf_shp_qm_pipe (
     end
   end
 
+  // The flush slot frees as its recheck enters E0, so a recheck of the same
+  // queue one slot behind still counts as flushing until it commits
   wire flushing_e1 = table_hit_e1 || (dis_commit_e2 && (queue_e2 == queue_e1)) ||
-      (qm_dis_valid && (qm_dis_queue == queue_e1));
+      (qm_dis_valid && (qm_dis_queue == queue_e1)) || (end_e0 && (queue_e0 == queue_e1));
 
   // Queue field range, which in the small build also covers the unused high bits
   wire bad_e1 = rsvd_e1 || ({1'b0, qfield_e1} >= {2'b00, regs_queue_count}) ||

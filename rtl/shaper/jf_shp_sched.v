@@ -83,7 +83,7 @@ module jf_shp_sched (
   localparam integer ROOM_INT      = JF_SHP_HA_FIFO_DEPTH - JF_SHP_HA_FIFO_FREE;
   localparam integer SCRUB_INT     = JF_SHP_SCRUB_PERIOD - 1;
   localparam integer RECENT_INT    = 4;
-  localparam integer SCRUB_GRACE   = 32;
+  localparam integer SCRUB_GRACE   = (JF_SHP_SCRUB_PERIOD < 64) ? JF_SHP_SCRUB_PERIOD / 2 : 32;
   localparam integer QUIET_INT     = 16;
   // verilog_format: on
 

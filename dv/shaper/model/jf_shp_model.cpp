@@ -16,7 +16,7 @@ namespace jf_shp {
 // ============================================================================
 
 Sizes full_sizes() { return Sizes{4096, 16384, 128, 256}; }
-Sizes small_sizes() { return Sizes{8, 32, 4, 16}; }
+Sizes small_sizes() { return Sizes{8, 32, 4, 64}; }
 
 EnqFields decode_enq(uint64_t data) {
   EnqFields f;

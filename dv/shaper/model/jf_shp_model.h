@@ -50,8 +50,9 @@ constexpr uint64_t REINSERT_VISIBLE_MIN = 16;
 constexpr uint64_t REINSERT_VISIBLE_MAX = 144;
 constexpr uint64_t ELIG_LAG             = 7;
 constexpr uint64_t WALK_START           = 2;
-constexpr uint64_t FLUSH_END_SLACK      = 15;
+constexpr uint64_t FLUSH_END_SLACK      = 48;
 constexpr uint32_t FLUSH_SLOTS          = 8;
+constexpr uint64_t FLUSH_ROW_REPEATS    = FLUSH_SLOTS - 1;
 constexpr uint64_t TIME_STEP_MAX        = 4096;
 constexpr uint64_t INIT_CYCLES_MAX      = 4200;
 constexpr uint32_t CAP_MAX              = 16384;
@@ -302,7 +303,7 @@ public:
   size_t list_size() const { return list_.size(); }
   uint64_t stale_made() const { return stale_made_; }
   uint64_t flush_bound() const {
-    return 2 * uint64_t(sizes_.rows) * sizes_.scrub_period + FLUSH_END_SLACK;
+    return 2 * uint64_t(sizes_.rows + FLUSH_ROW_REPEATS) * sizes_.scrub_period + FLUSH_END_SLACK;
   }
   size_t reads_unchecked() const {
     size_t count = 0;

@@ -17,8 +17,8 @@ localparam integer JF_SHP_ROWS           = 4;
 localparam integer JF_SHP_ROW_AW         = 2;
 localparam integer JF_SHP_ROW_ENTRIES    = 4;
 localparam integer JF_SHP_POS_W          = 2;
-localparam integer JF_SHP_SCRUB_PERIOD   = 16;
-localparam integer JF_SHP_SCRUB_PERIOD_W = 4;
+localparam integer JF_SHP_SCRUB_PERIOD   = 64;
+localparam integer JF_SHP_SCRUB_PERIOD_W = 6;
 `else
 localparam integer JF_SHP_QUEUES         = 4096;
 localparam integer JF_SHP_QUEUE_AW       = 12;
