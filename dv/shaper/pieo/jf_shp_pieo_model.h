@@ -5,6 +5,7 @@
 #ifndef JF_SHP_PIEO_MODEL_H
 #define JF_SHP_PIEO_MODEL_H
 
+#include <algorithm>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -153,8 +154,11 @@ struct PieoCover {
   int64_t empty_extracts     = 0;
   int64_t pending_changed    = 0;
   int64_t scrub_removed      = 0;
+  int64_t scrub_repeats      = 0;
   int64_t scrub_unused_row   = 0;
+  int64_t insert_drops       = 0;
   int64_t pass_ends          = 0;
+  int64_t clean_passes       = 0;
   int64_t clamps             = 0;
   int64_t moved_flushed      = 0;
   int64_t seen_events        = 0;
@@ -181,8 +185,9 @@ class PieoModel {
   void reset() {
     subs_.clear();
     row_used_.assign(kRows, false);
-    scrub_row_ = 0;
-    serial_    = 0;
+    scrub_row_    = 0;
+    scrub_repeat_ = false;
+    serial_       = 0;
   }
 
   size_t size() const {
@@ -248,8 +253,18 @@ class PieoModel {
       if (position + 1 == subs_.size()) cover.full_tail++;
       const PieoEntry last = list.back();
       list.pop_back();
+
+      // A flushed entry of the target is dropped rather than passed on, so
+      // it never moves into a row that the running pass has visited. The
+      // new entry itself is passed on as usual.
+      if (slots_.match(last) != 0 && last.serial != entry.serial) {
+        cover.insert_drops++;
+        result.removed = true;
+        result.entry   = last;
+        write_row(position);
+        return finish(result);
+      }
       if (last.rank == list.back().rank) cover.equal_rank_passed++;
-      if (slots_.match(last) != 0) cover.moved_flushed++;
 
       if (position + 1 < subs_.size() && static_cast<int>(subs_[position + 1].entries.size()) < kRowEntries) {
         cover.pass_on_next++;
@@ -307,7 +322,6 @@ class PieoModel {
     if (position > 0) touch_row(position - 1);
     if (position + 1 < subs_.size()) touch_row(position + 1);
     remove_entry(position, slot, merge_side(position));
-    result.seen_max |= slots_.match(result.entry);
     return finish(result);
   }
 
@@ -315,10 +329,7 @@ class PieoModel {
     OpResult result = begin(kOpScrub, select, time);
     cover.scrubs++;
     const int row     = scrub_row_;
-    scrub_row_        = (scrub_row_ + 1) % kRows;
-    result.pass_start = row == 0;
-    result.pass_end   = row == kRows - 1;
-    if (result.pass_end) cover.pass_ends++;
+    result.pass_start = row == 0 && !scrub_repeat_;
 
     size_t position = subs_.size();
     for (size_t i = 0; i < subs_.size(); i++) {
@@ -326,6 +337,7 @@ class PieoModel {
     }
     if (position == subs_.size()) {
       cover.scrub_unused_row++;
+      advance_scrub(result, row);
       return finish(result);
     }
 
@@ -344,6 +356,20 @@ class PieoModel {
       cover.scrub_removed++;
       remove_entry(position, slot, merge_side(position));
     }
+
+    // The pointer stays while a flushed entry is left in the row, which a
+    // merge into the row can also bring in
+    bool left = false;
+    for (const Sublist &sub : subs_) {
+      if (sub.row != row) continue;
+      for (const PieoEntry &entry : sub.entries) left |= slots_.match(entry) != 0;
+    }
+    if (left) {
+      cover.scrub_repeats++;
+      scrub_repeat_ = true;
+      return finish(result);
+    }
+    advance_scrub(result, row);
     return finish(result);
   }
 
@@ -391,15 +417,31 @@ class PieoModel {
     result.time   = time;
     op_select_    = select;
     op_time_      = time;
+    op_pointer_   = scrub_row_;
+    op_advanced_  = false;
     written_rows_.clear();
     touched_rows_.clear();
     return result;
   }
 
-  // Seen flags from the rows the op wrote, and the rows it may have
-  // rewritten unchanged
+  void advance_scrub(OpResult &result, int row) {
+    scrub_row_      = (row + 1) % kRows;
+    scrub_repeat_   = false;
+    op_advanced_    = true;
+    result.pass_end = row == kRows - 1;
+    if (result.pass_end) cover.pass_ends++;
+  }
+
+  // Rows that the current SCRUB pass has visited, as seen by the op
+  bool visited(int row, int kind) const {
+    return row < op_pointer_ || (kind == kOpScrub && op_advanced_ && row == op_pointer_);
+  }
+
+  // Seen flags from the visited rows the op wrote, and the visited rows it
+  // may have rewritten unchanged
   OpResult &finish(OpResult &result) {
     for (const Sublist &sub : subs_) {
+      if (!visited(sub.row, result.kind)) continue;
       bool written = false;
       bool touched = false;
       for (int row : written_rows_) written |= row == sub.row;
@@ -451,9 +493,8 @@ class PieoModel {
     return 0;
   }
 
-  // An emptied sublist is dropped without a merge and no row is written,
-  // which takes the sentence on empty sublists of the microarchitecture
-  // specification (section 5.2) before the merge rule.
+  // An emptied sublist is dropped without a merge, even beside a merge
+  // neighbour chosen at the select, and no row is written.
   void remove_entry(size_t position, size_t slot, int side) {
     std::vector<PieoEntry> &list = subs_[position].entries;
     list.erase(list.begin() + static_cast<long>(slot));
@@ -469,7 +510,7 @@ class PieoModel {
       }
       cover.merge_next++;
       list.insert(list.end(), subs_[position + 1].entries.begin(), subs_[position + 1].entries.end());
-      row_used_[subs_[position + 1].row] = false;
+      keep_higher_row(position, position + 1);
       subs_.erase(subs_.begin() + static_cast<long>(position) + 1);
       write_row(position);
     } else if (side == -1) {
@@ -479,12 +520,21 @@ class PieoModel {
       cover.merge_prev++;
       std::vector<PieoEntry> &into = subs_[position - 1].entries;
       into.insert(into.end(), list.begin(), list.end());
-      row_used_[subs_[position].row] = false;
+      keep_higher_row(position - 1, position);
       subs_.erase(subs_.begin() + static_cast<long>(position));
       write_row(position - 1);
     } else {
       write_row(position);
     }
+  }
+
+  // The merged sublist at kept takes the higher of the two rows, and the
+  // other row returns to the pool
+  void keep_higher_row(size_t kept, size_t gone) {
+    const int high = std::max(subs_[kept].row, subs_[gone].row);
+    const int low  = std::min(subs_[kept].row, subs_[gone].row);
+    row_used_[low] = false;
+    subs_[kept].row = high;
   }
 
   // Row write of the current op: time clamp and eligible-left bit
@@ -515,11 +565,14 @@ class PieoModel {
   std::vector<Sublist> subs_;
   std::vector<bool> row_used_ = std::vector<bool>(kRows, false);
   FlushSlots slots_;
-  int scrub_row_   = 0;
-  uint64_t serial_ = 0;
+  int scrub_row_      = 0;
+  bool scrub_repeat_  = false;
+  uint64_t serial_    = 0;
 
-  int64_t op_select_ = 0;
-  uint32_t op_time_  = 0;
+  int64_t op_select_  = 0;
+  uint32_t op_time_   = 0;
+  int op_pointer_     = 0;
+  bool op_advanced_   = false;
   std::vector<int> written_rows_;
   std::vector<int> touched_rows_;
 };

@@ -158,6 +158,7 @@ class PieoBench {
     release_  = cycle_;
     model_.reset();
     model_.slots() = FlushSlots();
+    for (int &state : watch_) state = kWatchOff;
     inflight_.clear();
     count_log_.clear();
     settled_count_ = 0;
@@ -182,6 +183,15 @@ class PieoBench {
   const PieoCover &cover() const { return model_.cover; }
   size_t size() const { return model_.size(); }
   bool can_insert() const { return static_cast<int>(model_.size()) < kCapacity; }
+
+  // Flush slots whose first pass after the set has ended clean
+  uint32_t clean_slots() const {
+    uint32_t clean = 0;
+    for (int slot = 0; slot < kFlushSlots; slot++) {
+      if (watch_[slot] == kWatchClean) clean |= 1u << slot;
+    }
+    return clean;
+  }
 
   // Nanoseconds added to time_ns in every cycle, drawn from [low, high]
   void set_step(int low, int high) {
@@ -258,6 +268,14 @@ class PieoBench {
   // specification leaves open in which stage the list samples them.
   void set_slots(const FlushSlots &slots) {
     quiesce();
+    const FlushSlots &old = model_.slots();
+    for (int slot = 0; slot < kFlushSlots; slot++) {
+      const bool valid   = slots.valid >> slot & 1;
+      const bool changed = !(old.valid >> slot & 1) || old.queue[slot] != slots.queue[slot] ||
+                           old.gen[slot] != slots.gen[slot];
+      if (!valid) watch_[slot] = kWatchOff;
+      if (valid && changed) watch_[slot] = kWatchArmed;
+    }
     model_.slots() = slots;
     std::string line = "flush slots";
     for (int slot = 0; slot < kFlushSlots; slot++) {
@@ -348,6 +366,12 @@ class PieoBench {
   static constexpr int kHistory          = 14;
   static constexpr int kTimeRing         = 16;
 
+  // Flush slot watch: set, its first pass running, that pass ended
+  static constexpr int kWatchOff         = 0;
+  static constexpr int kWatchArmed       = 1;
+  static constexpr int kWatchPass        = 2;
+  static constexpr int kWatchClean       = 3;
+
   // One cycle
   // --------------------------------------------------------------------------
 
@@ -420,6 +444,14 @@ class PieoBench {
   void select() {
     const uint32_t decision = time_at(cycle_ - 1);
     InFlight op;
+
+    // An entry of a slot inserted after the set may be seen in any pass
+    if (bus_kind_ == kOpInsert) {
+      const uint32_t match = model_.slots().match(bus_entry_);
+      for (int slot = 0; slot < kFlushSlots; slot++) {
+        if (match >> slot & 1) watch_[slot] = kWatchOff;
+      }
+    }
     if (bus_kind_ == kOpExtract) op.rule = extract_rule(time_at(cycle_ - kLagCycles));
 
     switch (bus_kind_) {
@@ -550,15 +582,14 @@ class PieoBench {
     const std::string expected = want.found ? entry_text(want.entry) : "an empty result";
     std::string seen_text      = found ? entry_text(seen) : "an empty result";
 
-    // The time may also carry a clamp by a neighbour row write, or the
-    // clamp of the row it leaves at this op's t
+    // The returned time is clamped at this op's t. The stored time may also
+    // carry the clamp of a neighbour row that an earlier op read.
+    const auto clamp = [&](uint32_t elig) { return lags(elig, want.time) ? want.time - kLagLimit : elig; };
     bool same = found == want.found;
     if (same && found) {
-      const bool lagging = lags(want.entry.elig, want.time) || lags(want.entry.elig_latest, want.time);
       same = seen.queue == want.entry.queue && seen.gen == want.entry.gen && seen.rank == want.entry.rank &&
              seen.index == want.entry.index &&
-             (seen.elig == want.entry.elig || seen.elig == want.entry.elig_latest ||
-              (lagging && seen.elig == want.time - kLagLimit));
+             (seen.elig == clamp(want.entry.elig) || seen.elig == clamp(want.entry.elig_latest));
     }
     if (!same) {
       seen_text += interface_verdict(op, found, seen);
@@ -567,6 +598,12 @@ class PieoBench {
     }
     if (found && time != want.time) {
       fail("pieo_ext_time", "decision time " + hex(want.time), hex(time));
+      return;
+    }
+    const uint32_t match = found ? model_.slots().match(seen) & clean_slots() : 0;
+    if (match != 0) {
+      fail("EXTRACT after a clean pass (microarchitecture 5.2)", "no entry of flush slots " + hex(match),
+           entry_text(seen));
     }
   }
 
@@ -602,25 +639,46 @@ class PieoBench {
                     want.pass_end, want.removed);
       std::snprintf(shown, sizeof shown, "pass_start %d pass_end %d removed %d", pass_start, pass_end, removed);
       fail("op event of the " + which + " (microarchitecture 5.3)", expected, shown);
+      return;
+    }
+    watch_event(seen, pass_start, pass_end, which);
+  }
+
+  // A pass that starts after a slot was set removes every entry of the
+  // slot and never reports it, and nor does any op after that pass.
+  void watch_event(uint32_t seen, bool pass_start, bool pass_end, const std::string &which) {
+    for (int slot = 0; slot < kFlushSlots && ok(); slot++) {
+      int &state = watch_[slot];
+      if (state == kWatchArmed && pass_start) state = kWatchPass;
+      if ((state == kWatchPass || state == kWatchClean) && (seen >> slot & 1)) {
+        fail("pieo_ev_seen of the " + which + " (microarchitecture 5.2)",
+             "slot " + std::to_string(slot) + " clear in and after the first pass started after its set",
+             hex(seen));
+        return;
+      }
+      if (state != kWatchPass || !pass_end) continue;
+      state = kWatchClean;
+      model_.cover.clean_passes++;
+      for (const PieoEntry &entry : model_.in_order()) {
+        if (model_.slots().match(entry) >> slot & 1) {
+          fail("model after a clean pass", "no entry of slot " + std::to_string(slot), entry_text(entry));
+          return;
+        }
+      }
     }
   }
 
-  // The count may follow an op at any stage up to S7, so it is checked
-  // against the counts after each op of the last 8 cycles and, with no op
-  // in that window, exactly.
+  // pieo_count includes an op from its S4 on
   void check_count() {
-    while (!count_log_.empty() && count_log_.front().first + 8 <= cycle_) {
+    while (!count_log_.empty() && count_log_.front().first + kResultStage <= cycle_) {
       settled_count_ = count_log_.front().second;
       count_log_.pop_front();
     }
     const size_t count = top_->pieo_count;
-    bool allowed       = count == settled_count_;
-    std::string values = std::to_string(settled_count_);
-    for (const auto &logged : count_log_) {
-      allowed |= count == logged.second;
-      values += " or " + std::to_string(logged.second);
+    if (count != settled_count_) {
+      fail("pieo_count (microarchitecture 5.3)", std::to_string(settled_count_) + " from S4 of each op",
+           std::to_string(count));
     }
-    if (!allowed) fail("pieo_count", values, std::to_string(count));
   }
 
   // With no op for 10 cycles, pieo_any_elig must be high when an entry was
@@ -672,6 +730,7 @@ class PieoBench {
   size_t settled_count_ = 0;
   std::deque<uint32_t> free_index_;
   uint64_t ops_ = 0;
+  int watch_[kFlushSlots] = {};
 };
 
 // ============================================================================
@@ -710,7 +769,9 @@ static const CoverNeed kCoverFields[] = {
     {"merge_prev", &PieoCover::merge_prev, 0},         {"dropped_beside", &PieoCover::dropped_beside, 0},
     {"pending_changed", &PieoCover::pending_changed, 0}, {"scrub_removed", &PieoCover::scrub_removed, 0},
     {"moved_flushed", &PieoCover::moved_flushed, 0},   {"seen_events", &PieoCover::seen_events, 0},
-    {"clamps", &PieoCover::clamps, 0},                 {"equal_rank_passed", &PieoCover::equal_rank_passed, 0}};
+    {"clamps", &PieoCover::clamps, 0},                 {"equal_rank_passed", &PieoCover::equal_rank_passed, 0},
+    {"scrub_repeats", &PieoCover::scrub_repeats, 0},   {"insert_drops", &PieoCover::insert_drops, 0},
+    {"clean_passes", &PieoCover::clean_passes, 0}};
 
 static void add_cover(PieoCover &total, const PieoCover &part) {
   for (const CoverNeed &field : kCoverFields) total.*(field.count) += part.*(field.count);
@@ -839,7 +900,7 @@ static void equal_ranks(PieoBench &bench, uint64_t seed) {
   for (uint32_t i = 0; i < kR + 1 && bench.ok(); i++) bench.insert(bench.entry(200, bench.ago(1), i, 0));
   bench.expect_layout(layout_of({{0, static_cast<int>(kR)}, {1, 1}}));
   bench.extract();
-  bench.expect_layout(layout_of({{0, static_cast<int>(kR)}}));
+  bench.expect_layout(layout_of({{1, static_cast<int>(kR)}}));
   bench.insert(bench.entry(200, bench.ago(1), 1, 1));
   bench.drain();
   need_cover(bench, {{"equal_rank_passed", &PieoCover::equal_rank_passed, 2},
@@ -855,15 +916,15 @@ static void extract_merges(PieoBench &bench, uint64_t seed) {
   bench.set_step(0, 1);
   const int full = static_cast<int>(kR);
 
-  // Merge with the next sublist into row 0
+  // Merge with the next sublist, kept in the higher row 1
   fill_ranks(bench, 10, 10, kR + 1);
   bench.expect_layout(layout_of({{0, full}, {1, 1}}));
   bench.extract();
-  bench.expect_layout(layout_of({{0, full}}));
+  bench.expect_layout(layout_of({{1, full}}));
   const PieoEntry merged = bench.model().sublists()[0].entries.back();
   bench.set_slot(7, merged.queue, merged.gen);
-  while (bench.ok() && bench.model().scrub_row() != 1) bench.scrub();
-  bench.expect(bench.cover().scrub_removed == 1, "SCRUB of row 0 removes the merged entry");
+  while (bench.ok() && bench.model().scrub_row() != 2) bench.scrub();
+  bench.expect(bench.cover().scrub_removed == 1, "SCRUB of row 1 removes the merged entry");
   bench.clear_slots();
   bench.drain();
 
@@ -878,14 +939,15 @@ static void extract_merges(PieoBench &bench, uint64_t seed) {
   bench.expect_layout(layout_of({{1, static_cast<int>(second)}}));
   const PieoEntry kept = bench.model().sublists()[0].entries[1];
   bench.set_slot(6, kept.queue, kept.gen);
-  while (bench.ok() && bench.model().scrub_row() != 2) bench.scrub();
+  for (int i = 0; i < kRows && bench.ok(); i++) bench.scrub();
   bench.expect(bench.cover().scrub_removed == 2, "SCRUB of row 1 removes the flushed entry");
   bench.clear_slots();
   bench.drain();
 
   // Merge with the previous sublist: a first sublist of future entries, one
-  // of them removed by SCRUB, and two eligible entries behind it. The second
-  // of them moves into row 0 and is flushed, so the EXTRACT reports it.
+  // of them removed by SCRUB, and two eligible entries behind it. The merge
+  // keeps row 1, which the pass has visited, and the second entry is
+  // flushed, so the EXTRACT reports it.
   bench.quiesce();
   while (bench.ok() && bench.model().scrub_row() != 0) bench.scrub();
   for (uint32_t i = 0; i < kR && bench.ok(); i++) {
@@ -896,12 +958,13 @@ static void extract_merges(PieoBench &bench, uint64_t seed) {
   bench.expect_layout(layout_of({{0, full}, {1, 2}}));
   bench.set_slot(0, 1, 1);
   bench.scrub();
+  bench.scrub();
   bench.set_slot(1, 3, 2);
   bench.expect_layout(layout_of({{0, full - 1}, {1, 2}}));
   const OpResult backwards = bench.extract();
   bench.expect(backwards.found && backwards.entry.rank == 500, "EXTRACT of rank 500 from the second sublist");
-  bench.expect(backwards.seen_min == 2, "the EXTRACT reports slot 1 for the entry moved into row 0");
-  bench.expect_layout(layout_of({{0, full}}));
+  bench.expect(backwards.seen_min == 2 && backwards.seen_max == 2, "the EXTRACT reports slot 1 in row 1");
+  bench.expect_layout(layout_of({{1, full}}));
   bench.clear_slots();
 
   // The first sublist of future entries stays, the emptied one beside it
@@ -909,10 +972,10 @@ static void extract_merges(PieoBench &bench, uint64_t seed) {
   extract_ranks(bench, {501});
   bench.insert(bench.entry(14, bench.ahead(1000000), 5, 0));
   bench.insert(bench.entry(600, bench.ago(1), 4, 0));
-  bench.expect_layout(layout_of({{0, full}, {1, 1}}));
+  bench.expect_layout(layout_of({{1, full}, {0, 1}}));
   bench.idle(10);
   extract_ranks(bench, {600});
-  bench.expect_layout(layout_of({{0, full}}));
+  bench.expect_layout(layout_of({{1, full}}));
   bench.expect(!bench.extract().found, "no eligible entry left");
 
   // A sole sublist emptied by EXTRACT is dropped
@@ -985,70 +1048,91 @@ static void flush_matches(PieoBench &bench, uint64_t seed) {
   slots.gen[5]   = 3;
   bench.set_slots(slots);
 
-  // Two passes: each SCRUB of the row removes one match
-  for (int i = 0; i < 2 * kRows && bench.ok(); i++) bench.scrub();
+  // Two passes. Each SCRUB of a row removes one match.
+  for (int i = 0; i < 2 * kRows + 8 && bench.ok() && bench.cover().pass_ends < 2; i++) bench.scrub();
   bench.expect(bench.cover().scrub_removed == 2, "two entries of queue 1 generation 0 removed");
   bench.expect(bench.cover().pass_ends == 2, "two passes");
 
-  // An INSERT and an EXTRACT report a matching entry in their row
+  // Once the pass has visited the row of queue 2, an INSERT into that row
+  // reports it, and an EXTRACT that takes the entry reports nothing
+  const int row = bench.model().sublists()[0].row;
+  while (bench.ok() && bench.model().scrub_row() <= row) bench.scrub();
   bench.set_slot(6, 2, 3);
-  bench.insert(bench.entry(60, bench.ago(1), 3, 0));
-  bench.extract();
+  const OpResult inserted = bench.insert(bench.entry(60, bench.ago(1), 3, 0));
+  bench.expect(inserted.seen_min == (1u << 6), "the INSERT into the visited row reports slot 6");
+  const OpResult taken = bench.extract();
+  bench.expect(taken.found && taken.entry.queue == 2, "the EXTRACT takes the entry of slot 6");
+  bench.expect(taken.seen_max == 0, "the EXTRACT reports nothing");
   bench.drain();
   need_cover(bench, {{"scrub_removed", &PieoCover::scrub_removed, 2},
-                     {"seen_events", &PieoCover::seen_events, 2},
+                     {"seen_events", &PieoCover::seen_events, 1},
                      {"scrub_unused_row", &PieoCover::scrub_unused_row, 1}});
   report(bench, "flush_matches", seed);
 }
 
-// Flushed entries moved by pass-on and merge. In particular an entry
-// moved into a row that the running pass has already scrubbed must be
-// reported as seen by the op that moved it.
+// Flushed entries moved by merge and dropped by an INSERT that would pass
+// them on. Neither ever lands in a row that the running pass has visited.
 static void scrub_moved(PieoBench &bench, uint64_t seed) {
   bench.start("scrub_moved", seed, 20000);
   bench.set_step(0, 2);
   const uint32_t flushed_queue = 5;
+  const int full               = static_cast<int>(kR);
 
-  // Merge: the flushed entry sits alone in row 1 behind a full row 0
+  // Merge: the flushed entry sits alone in row 1 behind a full row 0 that
+  // the pass has visited. The merge keeps row 1, and the SCRUB of row 1
+  // removes the entry in the same pass.
   fill_ranks(bench, 10, 10, kR);
   bench.insert(bench.entry(1000, bench.ago(1), flushed_queue, 2));
-  bench.expect_layout(layout_of({{0, static_cast<int>(kR)}, {1, 1}}));
+  bench.expect_layout(layout_of({{0, full}, {1, 1}}));
   bench.set_slot(0, flushed_queue, 2);
   while (bench.ok() && bench.model().scrub_row() != 0) bench.scrub();
   bench.scrub();
   const OpResult merge = bench.extract();
-  bench.expect((merge.seen_min & 1) != 0, "the merge into the scrubbed row 0 reports slot 0");
-  bench.expect_layout(layout_of({{0, static_cast<int>(kR)}}));
-  while (bench.ok() && bench.model().scrub_row() != 0) bench.scrub();
+  bench.expect(merge.seen_max == 0, "the merge into row 1 reports nothing");
+  bench.expect_layout(layout_of({{1, full}}));
   const OpResult removed = bench.scrub();
-  bench.expect(removed.removed, "the next pass removes the flushed entry from row 0");
+  bench.expect(removed.removed && removed.entry.queue == flushed_queue, "the SCRUB of row 1 removes the entry");
   bench.clear_slots();
   bench.drain();
 
-  // Pass-on: the flushed entry is last in a full row 0 and moves to the
-  // front of row 1, which the next SCRUB removes it from
+  // Pass-on: the flushed entry is last in a full row 0 and would move to
+  // the front of row 1. The INSERT drops it, row 0 stays full and the
+  // count stays.
   fill_ranks(bench, 10, 10, kR - 1);
   bench.insert(bench.entry(900, bench.ago(1), flushed_queue, 3));
   bench.insert(bench.entry(1000, bench.ago(1), 6, 0));
-  bench.expect_layout(layout_of({{0, static_cast<int>(kR)}, {1, 1}}));
-  bench.set_slot(3, flushed_queue, 3);
+  bench.expect_layout(layout_of({{0, full}, {1, 1}}));
   while (bench.ok() && bench.model().scrub_row() != 1) bench.scrub();
-  const OpResult moved = bench.insert(bench.entry(5, bench.ago(1), 7, 0));
-  bench.expect((moved.seen_min & 8) != 0, "the pass-on reports slot 3");
-  const OpResult scrubbed = bench.scrub();
-  bench.expect(scrubbed.removed, "SCRUB of row 1 removes the moved entry");
+  bench.set_slot(3, flushed_queue, 3);
+  const OpResult dropped = bench.insert(bench.entry(5, bench.ago(1), 7, 0));
+  bench.expect(dropped.removed && dropped.entry.rank == 900, "the INSERT drops the flushed rank 900");
+  bench.expect(dropped.seen_max == 0, "the INSERT reports nothing");
+  bench.expect(dropped.count == kR + 1, "the count is unchanged");
+  bench.expect_layout(layout_of({{0, full}, {1, 1}}));
+  const OpResult next = bench.scrub();
+  bench.expect(!next.removed, "the SCRUB of row 1 finds nothing");
   bench.clear_slots();
   bench.drain();
 
+  // The INSERT's own entry goes last and is passed on like any new entry,
+  // here to the lowest free row, which the pass has visited
+  fill_ranks(bench, 10, 10, kR);
+  while (bench.ok() && bench.model().scrub_row() != 2) bench.scrub();
+  bench.set_slot(5, 3, 1);
+  const OpResult own = bench.insert(bench.entry(60000, bench.ago(1), 3, 1));
+  bench.expect(!own.removed && own.seen_min == (1u << 5), "the INSERT passes its own entry on and reports it");
+  bench.expect_layout(layout_of({{0, full}, {1, 1}}));
   bench.clear_slots();
   bench.drain();
-  need_cover(bench, {{"moved_flushed", &PieoCover::moved_flushed, 2},
-                     {"scrub_removed", &PieoCover::scrub_removed, 2}});
+  need_cover(bench, {{"insert_drops", &PieoCover::insert_drops, 1},
+                     {"moved_flushed", &PieoCover::moved_flushed, 1},
+                     {"scrub_removed", &PieoCover::scrub_removed, 1}});
   report(bench, "scrub_moved", seed);
 }
 
-// Pass-on of a flushed entry into a row already scrubbed in the running
-// pass, which needs a free row below the SCRUB row: full build only.
+// A full row below an unused row that the pass has visited: the INSERT
+// drops the flushed last entry instead of taking the lowest free row,
+// which lies behind the SCRUB pointer. Full build only.
 static void scrub_passed_row(PieoBench &bench, uint64_t seed) {
   bench.start("scrub_passed_row", seed, 70000);
   bench.set_step(0, 2);
@@ -1070,17 +1154,161 @@ static void scrub_passed_row(PieoBench &bench, uint64_t seed) {
   bench.scrub();
   bench.scrub();
 
-  // An INSERT into row 2 just below the flushed entry passes it to the new
-  // row 0, behind the SCRUB row
-  const OpResult moved = bench.insert(bench.entry(16 * 3 * kR - 1, bench.ago(1), 1, 0));
-  bench.expect_layout(layout_of({{1, full}, {2, full}, {0, 1}}));
-  bench.expect((moved.seen_min & 16) != 0, "the INSERT reports slot 4 for the entry moved into row 0");
+  const OpResult dropped = bench.insert(bench.entry(16 * 3 * kR - 1, bench.ago(1), 1, 0));
+  bench.expect(dropped.removed && dropped.entry.queue == flushed_queue, "the INSERT drops the flushed entry");
+  bench.expect(dropped.seen_max == 0, "the INSERT reports nothing");
+  bench.expect_layout(layout_of({{1, full}, {2, full}}));
   while (bench.ok() && bench.model().scrub_row() != 0) bench.scrub();
-  const OpResult removed = bench.scrub();
-  bench.expect(removed.removed, "the next pass removes the entry from row 0");
+  bench.expect(bench.cover().scrub_removed == 0, "no SCRUB finds the entry");
+  bench.quiesce();
+  bench.expect((bench.clean_slots() >> 4 & 1) != 0, "the pass ends clean for slot 4");
   bench.clear_slots();
   bench.drain();
   report(bench, "scrub_passed_row", seed);
+}
+
+// A SCRUB that leaves a flushed entry in its row keeps the pointer, so a
+// row with n flushed entries takes n SCRUBs and the pass end moves out by
+// the repeats. Pass start comes with the first SCRUB of row 0 only.
+static void scrub_repeat(PieoBench &bench, uint64_t seed) {
+  bench.start("scrub_repeat", seed, 40000);
+  bench.set_step(0, 2);
+  const uint32_t rank_step = 10;
+
+  // Two flushed entries in each of rows 0 and 1. The second removal from
+  // row 0 merges it into row 1, which then holds all of the rest.
+  while (bench.ok() && bench.model().scrub_row() != 0) bench.scrub();
+  for (uint32_t i = 0; i < kR + 2 && bench.ok(); i++) {
+    const bool flushed = i == 1 || i == 3 || i >= kR;
+    const uint32_t queue = i >= kR ? 5 : (flushed ? 1 : 2);
+    const uint32_t gen   = flushed ? (i >= kR ? 2 : 1) : 0;
+    bench.insert(bench.entry(rank_step * (i + 1), bench.ahead(1000000), queue, gen));
+  }
+  bench.expect_layout(layout_of({{0, static_cast<int>(kR)}, {1, 2}}));
+  FlushSlots slots;
+  slots.valid    = 1u << 0 | 1u << 3;
+  slots.queue[0] = 1;
+  slots.gen[0]   = 1;
+  slots.queue[3] = 5;
+  slots.gen[3]   = 2;
+  bench.set_slots(slots);
+
+  struct Step {
+    int row;
+    bool removed;
+    bool start;
+  };
+  const Step merge_steps[] = {{0, true, true}, {0, true, false}, {1, true, false}, {1, true, false}};
+  for (const Step &want : merge_steps) {
+    const int row         = bench.model().scrub_row();
+    const OpResult result = bench.scrub();
+    bench.expect(row == want.row && result.removed == want.removed && result.pass_start == want.start &&
+                     !result.pass_end,
+                 "SCRUB of row " + std::to_string(want.row) + (want.removed ? " removes" : " finds nothing"));
+  }
+  bench.expect(bench.cover().merge_next == 1 && bench.cover().scrub_repeats == 2, "one merge and two repeats");
+  bench.expect_layout(layout_of({{1, static_cast<int>(kR - 2)}}));
+  for (int row = 2; row < kRows && bench.ok(); row++) {
+    const OpResult result = bench.scrub();
+    bench.expect(result.pass_end == (row == kRows - 1),
+                 "pass end at the SCRUB of row " + std::to_string(kRows - 1));
+  }
+  bench.quiesce();
+  bench.expect(bench.clean_slots() == slots.valid, "the pass ends clean for both slots");
+  bench.clear_slots();
+  bench.drain();
+
+  // Three flushed entries in row 0 beside a full row 1: row 0 three times
+  for (uint32_t i = 0; i < 2 * kR && bench.ok(); i++) {
+    const bool flushed = i >= 1 && i <= 3;
+    bench.insert(bench.entry(rank_step * (i + 1), bench.ahead(1000000), flushed ? 4 : 6, flushed ? 3 : 0));
+  }
+  bench.expect_layout(layout_of({{0, static_cast<int>(kR)}, {1, static_cast<int>(kR)}}));
+  bench.set_slot(2, 4, 3);
+  int scrubs = 0;
+  int starts = 0;
+  int ends   = 0;
+  int first_end = 0;
+  while (bench.ok() && ends == 0 && scrubs < 2 * kRows) {
+    const OpResult result = bench.scrub();
+    scrubs++;
+    starts += result.pass_start;
+    ends += result.pass_end;
+    if (result.pass_end) first_end = scrubs;
+    bench.expect(result.removed == (scrubs <= 3), "SCRUB " + std::to_string(scrubs) + " of the pass");
+  }
+  bench.expect(starts == 1 && first_end == kRows + 2,
+               "one pass start and the pass end at SCRUB " + std::to_string(kRows + 2));
+  bench.quiesce();
+  bench.expect(bench.clean_slots() == (1u << 2), "the pass ends clean for slot 2");
+  bench.clear_slots();
+  bench.drain();
+  need_cover(bench, {{"scrub_repeats", &PieoCover::scrub_repeats, 4},
+                     {"merge_next", &PieoCover::merge_next, 1},
+                     {"clean_passes", &PieoCover::clean_passes, 3}});
+  report(bench, "scrub_repeat", seed);
+}
+
+// Slots set on entries of a busy list, with INSERTs of other entries,
+// EXTRACTs and SCRUBs in a random mix. The first pass that starts after
+// each set ends clean, whatever pass-ons and merges happen on the way.
+static void flush_clean(PieoBench &bench, uint64_t seed) {
+  bench.start("flush_clean", seed, 900000);
+  bench.set_step(0, 3);
+  Random &random = bench.random();
+  const uint32_t queues = 1u << kQueueBits;
+  int64_t rounds        = 0;
+  const auto elig       = [&] {
+    return random.chance(0.5) ? bench.ago(1) : bench.ahead(static_cast<uint32_t>(random.range(100, 4000)));
+  };
+
+  for (int round = 0; round < 12 && bench.ok(); round++) {
+    while (bench.ok() && static_cast<int>(bench.size()) < kCapacity * 3 / 4) {
+      bench.insert(bench.entry(static_cast<uint32_t>(random.below(64)), elig(),
+                               static_cast<uint32_t>(random.below(queues)), static_cast<uint32_t>(random.below(4))));
+    }
+    const int skip = static_cast<int>(random.below(kRows));
+    for (int i = 0; i < skip && bench.ok(); i++) bench.scrub();
+
+    // Up to three slots, each on the queue and generation of a live entry
+    const std::vector<PieoEntry> live = bench.model().in_order();
+    FlushSlots slots;
+    const int used = static_cast<int>(random.range(1, 3));
+    for (int i = 0; i < used && !live.empty(); i++) {
+      const int slot        = static_cast<int>(random.below(kFlushSlots));
+      const PieoEntry &pick = live[random.below(live.size())];
+      slots.valid |= 1u << slot;
+      slots.queue[slot] = pick.queue;
+      slots.gen[slot]   = pick.gen;
+    }
+    bench.set_slots(slots);
+
+    for (int guard = 0; bench.ok() && bench.clean_slots() != slots.valid; guard++) {
+      if (guard > 8 * kRows + 200) {
+        bench.fail("flush_clean progress", "every slot clean within two passes", hex(bench.clean_slots()));
+        break;
+      }
+      bench.wait_gap(static_cast<int>(random.range(kOpInterval, 6)));
+      const int draw = static_cast<int>(random.below(100));
+      if (draw < 35 && bench.can_insert()) {
+        PieoEntry entry;
+        do {
+          entry.queue = static_cast<uint32_t>(random.below(queues));
+          entry.gen   = static_cast<uint32_t>(random.below(4));
+        } while (slots.match(entry) != 0);
+        bench.insert(bench.entry(static_cast<uint32_t>(random.below(64)), elig(), entry.queue, entry.gen));
+      } else if (draw < 60) {
+        bench.extract();
+      } else {
+        bench.scrub();
+      }
+    }
+    rounds++;
+  }
+  bench.clear_slots();
+  bench.drain();
+  need_cover(bench, {{"clean_passes", &PieoCover::clean_passes, rounds}});
+  report(bench, "flush_clean", seed);
 }
 
 // No entry eligible, then time reaching the eligibility time while ops are
@@ -1364,6 +1592,8 @@ int main(int argc, char **argv) {
     scrub_moved(bench, seed + 6);
     if (kR >= 8) scrub_passed_row(bench, seed + 7);
     elig_in_flight(bench, seed + 8);
+    scrub_repeat(bench, seed + 9);
+    flush_clean(bench, seed + 10);
   }
   if (test == "reset") {
     known = true;
@@ -1413,7 +1643,10 @@ int main(int argc, char **argv) {
                                    {"moved_flushed", &PieoCover::moved_flushed, 1},
                                    {"pending_changed", &PieoCover::pending_changed, 1},
                                    {"equal_rank_passed", &PieoCover::equal_rank_passed, 1},
-                                   {"clamps", &PieoCover::clamps, 1}});
+                                   {"clamps", &PieoCover::clamps, 1},
+                                   {"scrub_repeats", &PieoCover::scrub_repeats, 1},
+                                   {"insert_drops", &PieoCover::insert_drops, 1},
+                                   {"clean_passes", &PieoCover::clean_passes, kR < 8 ? 1 : 0}});
   }
   if (test == "fill") {
     // Full list held and drained, full build
