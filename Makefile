@@ -49,7 +49,7 @@ help:
 	@echo "make lint    Verilator -Wall and slang on the full, small and macro-tiled builds"
 	@echo "make elab    Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
 	@echo "make test    every self-checking test under dv/"
-	@echo "make synth   full-size synthesis and timing at the slow corner (long)"
+	@echo "make synth   full-size synthesis and timing at the slow corner, SYNTH_BLOCK=main|shaper (long)"
 	@echo "make pnr     OpenROAD flow on one unit, PNR_TOP=<unit> PNR_SIZE=small|full (long)"
 	@echo "make pnr_check  sign-off checks alone on the layout of a previous make pnr"
 	@echo "Fragments under dv/ and formal/ add their own targets, such as make formal"
@@ -228,9 +228,26 @@ test:
 # Synthesis and timing, full size
 # ============================================================================
 
-# SYNTH_FLATTEN: none (every module kept), tree or units, see syn/synth.tcl
+# SYNTH_BLOCK: main (jf_pifo_top) or shaper (jf_shp_top). SYNTH_FLATTEN:
+# none (every module kept), units, or tree for the main block only, see
+# syn/synth.tcl. Both tops have one clk and one rst_n, so one SDC serves both.
+SYNTH_BLOCK   ?= main
 SYNTH_FLATTEN ?= none
-SYNTH_DIR     := $(BUILD)/synth$(if $(filter-out none,$(SYNTH_FLATTEN)),_$(SYNTH_FLATTEN))
+
+synth_top_main     := $(TOP)
+synth_f_main       := $(RTL_F_FULL)
+synth_flatten_main := none tree units
+synth_dir_main     := synth
+
+synth_top_shaper     := $(SHP_TOP)
+synth_f_shaper       := $(SHP_F_FULL)
+synth_flatten_shaper := none units
+synth_dir_shaper     := synth_shp
+
+SYNTH_TOP := $(synth_top_$(SYNTH_BLOCK))
+SYNTH_F   := $(synth_f_$(SYNTH_BLOCK))
+SYNTH_SDC := syn/jf_pifo.sdc
+SYNTH_DIR := $(BUILD)/$(synth_dir_$(SYNTH_BLOCK))$(if $(filter-out none,$(SYNTH_FLATTEN)),_$(SYNTH_FLATTEN))
 
 # Reports stay in place when the clock is missed, and the target fails
 synth: $(SYNTH_DIR)/timing.rpt
@@ -239,17 +256,20 @@ synth: $(SYNTH_DIR)/timing.rpt
 	  END { exit !(found && !bad) }' $(SYNTH_DIR)/summary.rpt \
 	  || { echo "synth: setup violated or no slack reported"; exit 1; }
 
-$(SYNTH_DIR)/$(TOP).v: $(RTL_SOURCES) syn/synth.tcl
+$(SYNTH_DIR)/$(SYNTH_TOP).v: $(RTL_SOURCES) syn/synth.tcl
+	@[ -n "$(SYNTH_TOP)" ] || { echo "synth: SYNTH_BLOCK must be main or shaper"; exit 1; }
+	@[ -n "$(filter $(SYNTH_FLATTEN),$(synth_flatten_$(SYNTH_BLOCK)))" ] \
+	  || { echo "synth: SYNTH_FLATTEN for $(SYNTH_BLOCK) must be one of: $(synth_flatten_$(SYNTH_BLOCK))"; exit 1; }
 	@mkdir -p $(@D)
-	@echo "synth: yosys, log in $(SYNTH_DIR)/synth.log"
-	@TMPDIR=/tmp TERM=xterm TOP=$(TOP) RTL_F=$(RTL_F_FULL) DEFINES="$(MACRO_DEFINE)" \
+	@echo "synth: yosys on $(SYNTH_TOP), log in $(SYNTH_DIR)/synth.log"
+	@TMPDIR=/tmp TERM=xterm TOP=$(SYNTH_TOP) RTL_F=$(SYNTH_F) DEFINES="$(MACRO_DEFINE)" \
 	  FLATTEN=$(SYNTH_FLATTEN) MACRO_LIBS="$(MACRO_LIBS)" FLOW_HOME=$(FLOW_HOME) PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(SYNTH_DIR) \
 	  $(YOSYS) -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl > /dev/null 2>&1 \
 	  || { grep -E -A8 '^ERROR|error:' $(SYNTH_DIR)/synth.log | head -40; exit 1; }
 
-$(SYNTH_DIR)/timing.rpt: $(SYNTH_DIR)/$(TOP).v syn/sta.tcl syn/jf_pifo.sdc
+$(SYNTH_DIR)/timing.rpt: $(SYNTH_DIR)/$(SYNTH_TOP).v syn/sta.tcl $(SYNTH_SDC)
 	@echo "synth: OpenSTA in OpenROAD at the slow corner, log in $(SYNTH_DIR)/sta.log"
-	@TOP=$(TOP) NETLIST=$(SYNTH_DIR)/$(TOP).v SDC=syn/jf_pifo.sdc MACRO_LIBS="$(MACRO_LIBS)" \
+	@TOP=$(SYNTH_TOP) NETLIST=$(SYNTH_DIR)/$(SYNTH_TOP).v SDC=$(SYNTH_SDC) MACRO_LIBS="$(MACRO_LIBS)" \
 	  PLATFORM_DIR=$(PLATFORM_DIR) OUT_DIR=$(SYNTH_DIR) \
 	  $(OPENROAD) -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
 	  || { tail -30 $(SYNTH_DIR)/sta.log; exit 1; }

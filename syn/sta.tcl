@@ -68,18 +68,23 @@ foreach pin [all_registers -data_pins] {
   dict lappend endpoints [unit_of [get_full_name [get_cells -of_objects $pin]]] $pin
 }
 
-set cells [dict create]
-set areas [dict create]
+set cells  [dict create]
+set macros [dict create]
+set areas  [dict create]
 set block [ord::get_db_block]
 set dbu   [[$block getTech] getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
   set unit   [unit_of [$inst getName]]
   set master [$inst getMaster]
   if {![dict exists $cells $unit]} {
-    dict set cells $unit 0
-    dict set areas $unit 0.0
+    dict set cells  $unit 0
+    dict set macros $unit 0
+    dict set areas  $unit 0.0
   }
   dict incr cells $unit
+  if {[$master isBlock]} {
+    dict incr macros $unit
+  }
   dict set areas $unit [expr {[dict get $areas $unit] \
     + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
@@ -122,21 +127,24 @@ puts "==== constraint check"
 check_setup -verbose
 sta::redirect_file_end
 
-set total_cells 0
-set total_area  0.0
+set total_cells  0
+set total_macros 0
+set total_area   0.0
 foreach unit $units {
-  incr total_cells [dict get $cells $unit]
+  incr total_cells  [dict get $cells $unit]
+  incr total_macros [dict get $macros $unit]
   set total_area [expr {$total_area + [dict get $areas $unit]}]
 }
 
 set summary [open $out_dir/summary.rpt w]
 puts $summary "Setup at SS, 0.63 V, 100 C, period 2778 ps, ideal clock, no wires"
 puts $summary ""
-puts $summary [format "%-10s %9s %12s" unit cells "area um2"]
+puts $summary [format "%-10s %9s %7s %12s" unit cells macros "area um2"]
 foreach unit $units {
-  puts $summary [format "%-10s %9d %12.1f" $unit [dict get $cells $unit] [dict get $areas $unit]]
+  puts $summary [format "%-10s %9d %7d %12.1f" $unit [dict get $cells $unit] \
+    [dict get $macros $unit] [dict get $areas $unit]]
 }
-puts $summary [format "%-10s %9d %12.1f" total $total_cells $total_area]
+puts $summary [format "%-10s %9d %7d %12.1f" total $total_cells $total_macros $total_area]
 puts $summary ""
 puts $summary [format "%-10s %10s  %s" group "slack ps" "worst path"]
 foreach line $lines {

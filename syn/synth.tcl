@@ -60,7 +60,8 @@ hierarchy -check -top $top
 
 # FLATTEN maps a unit's submodules together with it, as the layout flow does
 # for the one unit it lays out: none keeps every module, tree flattens
-# jf_tree only, units flattens each unit and keeps the unit boundaries
+# jf_tree of the main block only, units flattens each unit (every jf_ cell of
+# the top, in either block) and keeps the unit boundaries
 set flatten none
 if {[info exists ::env(FLATTEN)] && $::env(FLATTEN) ne ""} {
   set flatten $::env(FLATTEN)
