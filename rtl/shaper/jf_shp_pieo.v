@@ -255,14 +255,6 @@ module jf_shp_pieo (
 
   reg  [   N-1:0] pool_q;
 
-  // Write registers of the op before, for the read bypass
-  reg             wr1_en_q;
-  reg             wr2_en_q;
-  reg  [  RW-1:0] wr1_row_q;
-  reg  [  RW-1:0] wr2_row_q;
-  reg  [  XW-1:0] wr1_data_q;
-  reg  [  XW-1:0] wr2_data_q;
-
   wire            ins_empty_s2;
   wire            ins_plain_s2;
   wire            ins_pass_s2;
@@ -285,8 +277,6 @@ module jf_shp_pieo (
   wire [   E-1:0] elig_a_s3;
   wire [E*SL-1:0] match_a_s3;
   wire [   E-1:0] keep_a_s3;
-  wire            bypass_b1_s3;
-  wire            bypass_b2_s3;
   wire [  XW-1:0] ram_rd_data;
 
   jf_shp_pieo_read u_read (
@@ -299,7 +289,6 @@ module jf_shp_pieo (
       .empty_s1        (empty_s1),
       .has_next_s1     (has_next_s1),
       .has_prev_s1     (has_prev_s1),
-      .row_tgt_s1      (row_tgt_s1),
       .row_next_s1     (row_next_s1),
       .row_prev_s1     (row_prev_s1),
       .count_tgt_s1    (count_tgt_s1),
@@ -312,12 +301,6 @@ module jf_shp_pieo (
       .flush_slot_valid(flush_slot_valid),
       .flush_slot_queue(flush_slot_queue),
       .flush_slot_gen  (flush_slot_gen),
-      .wr1_en          (wr1_en_q),
-      .wr2_en          (wr2_en_q),
-      .wr1_row         (wr1_row_q),
-      .wr2_row         (wr2_row_q),
-      .wr1_data        (wr1_data_q),
-      .wr2_data        (wr2_data_q),
       .ram_rd_data     (ram_rd_data),
       .ins_empty_s2    (ins_empty_s2),
       .ins_plain_s2    (ins_plain_s2),
@@ -340,9 +323,7 @@ module jf_shp_pieo (
       .row_a_s3        (row_a_s3),
       .elig_a_s3       (elig_a_s3),
       .match_a_s3      (match_a_s3),
-      .keep_a_s3       (keep_a_s3),
-      .bypass_b1_s3    (bypass_b1_s3),
-      .bypass_b2_s3    (bypass_b2_s3)
+      .keep_a_s3       (keep_a_s3)
   );
 
   reg pop_warn_q;
@@ -358,38 +339,11 @@ module jf_shp_pieo (
   assign pieo_pop_warn = pop_warn_q;
 
   // ==========================================================================
-  // Sublist RAM
-  // ==========================================================================
-
-  // Row A is read in S1 and row B in S2. Both reads meet the S5 and S6
-  // writes of the op before, which the RAM would return old, so the write
-  // registers stand in for the RAM on an address match.
-  wire          ram_rd_en = valid_s1 || (valid_s2 && read_b_s2);
-  wire [RW-1:0] ram_rd_row = valid_s2 ? row_b_s2 : row_tgt_s1;
-  wire          ram_wr_en = (valid_s5 && wr1_en_q) || (valid_s6 && wr2_en_q);
-  wire [RW-1:0] ram_wr_row = valid_s6 ? wr2_row_q : wr1_row_q;
-  wire [XW-1:0] ram_wr_data = valid_s6 ? wr2_data_q : wr1_data_q;
-
-  jf_ram_1r1w #(
-      .DEPTH (N),
-      .WIDTH (XW),
-      .ADDR_W(RW)
-  ) u_rows (
-      .clk    (clk),
-      .wr_en  (ram_wr_en),
-      .wr_addr(ram_wr_row),
-      .wr_data(ram_wr_data),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_row),
-      .rd_data(ram_rd_data)
-  );
-
-  // ==========================================================================
   // S3: positions, summaries and pointer-array update
   // ==========================================================================
 
   // Row B stays on the RAM output until the next op reads in its S1
-  wire [XW-1:0] row_b_s3 = bypass_b1_s3 ? wr1_data_q : bypass_b2_s3 ? wr2_data_q : ram_rd_data;
+  wire [XW-1:0] row_b_s3 = ram_rd_data;
   wire [E-1:0] elig_b_s3;
   wire [E-1:0] lag_b_s3;
   wire [E*SL-1:0] match_b_s3;
@@ -459,8 +413,9 @@ module jf_shp_pieo (
 
 
   // Summary of the row written in S5
-  wire [KW-1:0] passed_rank = pass_x ? entry_x_s2[RANK+:KW] : row_a_s3[XW-EW+RANK+:KW];
-  wire [TW-1:0] passed_time = pass_x ? entry_x_s2[ELIG+:TW] : row_a_s3[XW-EW+ELIG+:TW];
+  wire [EW-1:0] passed = pass_x ? entry_x_s2 : row_a_s3[XW-EW+:EW];
+  wire [KW-1:0] passed_rank = passed[RANK+:KW];
+  wire [TW-1:0] passed_time = passed[ELIG+:TW];
   wire passed_elig = pass_x ? x_elig_s2 : elig_a_s3[E-1];
   wire [KW-1:0] first_rank_a = row_a_s3[RANK+:KW];
   wire [KW-1:0] second_rank_a = row_a_s3[EW+RANK+:KW];
@@ -594,12 +549,9 @@ module jf_shp_pieo (
   reg b_first_s4;
   reg [E-1:0] first_part_s4;
   reg [PW-1:0] shift_s4;
-  reg pass_x_s4;
   reg [E-1:0] lag_b_s4;
   reg write_a_s4;
-  reg write_b_s4;
   reg [RW-1:0] row_a_s4;
-  reg [RW-1:0] row_b_s4;
   reg [N-1:0] land_a_s4;
   reg [N-1:0] land_b_s4;
   reg ins_pass_s4;
@@ -617,12 +569,9 @@ module jf_shp_pieo (
       b_first_s4    <= 1'b0;
       first_part_s4 <= {E{1'b0}};
       shift_s4      <= {PW{1'b0}};
-      pass_x_s4     <= 1'b0;
       lag_b_s4      <= {E{1'b0}};
       write_a_s4    <= 1'b0;
-      write_b_s4    <= 1'b0;
       row_a_s4      <= {RW{1'b0}};
-      row_b_s4      <= {RW{1'b0}};
       land_a_s4     <= {N{1'b0}};
       land_b_s4     <= {N{1'b0}};
       ins_pass_s4   <= 1'b0;
@@ -646,12 +595,9 @@ module jf_shp_pieo (
       b_first_s4    <= merge_prev;
       first_part_s4 <= first_part;
       shift_s4      <= shift;
-      pass_x_s4     <= pass_x;
       lag_b_s4      <= lag_b_s3;
       write_a_s4    <= write_a;
-      write_b_s4    <= write_b;
       row_a_s4      <= row_a_new;
-      row_b_s4      <= row_b_new;
       land_a_s4     <= upd_a_sel;
       land_b_s4     <= upd_b_sel;
       ins_pass_s4   <= ins_pass;
@@ -668,11 +614,25 @@ module jf_shp_pieo (
   end
 
   // ==========================================================================
-  // S4: write data
+  // S3 and S4: write data
   // ==========================================================================
 
-  wire [XW-1:0] row_main;
+  // Row that receives the passed-on entry, in front of row B's entries
   wire [XW-1:0] row_pass;
+
+  assign row_pass[EW-1:0] = passed;
+
+  generate
+    for (i = 1; i < E; i = i + 1) begin : g_row_pass
+      wire [EW-1:0] entry = row_b_s3[(i-1)*EW+:EW];
+      assign row_pass[i*EW+:EW] = {
+        entry[EW-1:ELIG+TW], lag_b_s3[i-1] ? clamp_s1 : entry[ELIG+:TW], entry[ELIG-1:0]
+      };
+    end
+  endgenerate
+
+  // Row after the insert, the removal or the merge
+  wire [XW-1:0] row_main;
 
   jf_shp_pieo_build u_build (
       .row_a     (row_a_s3),
@@ -687,36 +647,45 @@ module jf_shp_pieo (
       .b_first   (b_first_s4),
       .first_part(first_part_s4),
       .shift     (shift_s4),
-      .pass_x    (pass_x_s4),
-      .row_main  (row_main),
-      .row_pass  (row_pass)
+      .row_main  (row_main)
   );
 
   // Smallest time of the row that receives the passed-on entry
   wire [TW-1:0] peek_ahead = passed_time_s4 - peek_time_s4;
   wire [TW-1:0] min_b_s4 = (ins_pass_s4 && !peek_ahead[TW-1]) ? peek_time_s4 : passed_time_s4;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr1_en_q  <= 1'b0;
-      wr2_en_q  <= 1'b0;
-      wr1_row_q <= {RW{1'b0}};
-      wr2_row_q <= {RW{1'b0}};
-    end else if (valid_s4) begin
-      wr1_en_q  <= write_a_s4;
-      wr2_en_q  <= write_b_s4;
-      wr1_row_q <= row_a_s4;
-      wr2_row_q <= row_b_s4;
+  always @(posedge clk) begin
+    if (valid_s4) begin
+      min_b_s5 <= min_b_s4;
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s4) begin
-      wr1_data_q <= row_main;
-      wr2_data_q <= row_pass;
-      min_b_s5   <= min_b_s4;
-    end
-  end
+  // ==========================================================================
+  // Sublist RAM
+  // ==========================================================================
+
+  // Row A is read in S1 and row B in S2. An op writes its pass-on row in S3
+  // and its main row in S4, so both land before the next op reads in its
+  // S1 and no read needs a bypass.
+  wire          ram_rd_en = valid_s1 || (valid_s2 && read_b_s2);
+  wire [RW-1:0] ram_rd_row = valid_s2 ? row_b_s2 : row_tgt_s1;
+  wire          ram_wr_en = (valid_s3 && write_b) || (valid_s4 && write_a_s4);
+  wire [RW-1:0] ram_wr_row = valid_s4 ? row_a_s4 : row_b_new;
+  wire [XW-1:0] ram_wr_data = valid_s4 ? row_main : row_pass;
+
+  jf_ram_1r1w #(
+      .DEPTH (N),
+      .WIDTH (XW),
+      .ADDR_W(RW)
+  ) u_rows (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_row),
+      .wr_data(ram_wr_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_row),
+      .rd_data(ram_rd_data)
+  );
 
   // ==========================================================================
   // S4 to S6: smallest eligibility time

@@ -15,9 +15,7 @@ module jf_shp_pieo_build (
     b_first,
     first_part,
     shift,
-    pass_x,
-    row_main,
-    row_pass
+    row_main
 );
 
   `include "jf_shp_params.vh"
@@ -43,9 +41,7 @@ module jf_shp_pieo_build (
   input  wire          b_first;
   input  wire [E-1:0]  first_part;
   input  wire [PW-1:0] shift;
-  input  wire          pass_x;
   output wire [XW-1:0] row_main;
-  output wire [XW-1:0] row_pass;
   // verilog_format: on
 
   // ==========================================================================
@@ -103,13 +99,5 @@ module jf_shp_pieo_build (
       assign row_main[i*EW+:EW] = first_part[i] ? first_row[i*EW+:EW] : stage[PW*XW+i*EW+:EW];
     end
   endgenerate
-
-  // ==========================================================================
-  // Row that receives the passed-on entry
-  // ==========================================================================
-
-  wire [EW-1:0] passed = pass_x ? entry_x : row_a[XW-EW+:EW];
-
-  assign row_pass = {b_clamped[XW-EW-1:0], passed};
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// jf_shp_pieo_read.v : PIEO row reads, bypass and row A compares
+// jf_shp_pieo_read.v : PIEO row reads and row A compares
 // ============================================================================
 
 module jf_shp_pieo_read (
@@ -12,7 +12,6 @@ module jf_shp_pieo_read (
     empty_s1,
     has_next_s1,
     has_prev_s1,
-    row_tgt_s1,
     row_next_s1,
     row_prev_s1,
     count_tgt_s1,
@@ -25,12 +24,6 @@ module jf_shp_pieo_read (
     flush_slot_valid,
     flush_slot_queue,
     flush_slot_gen,
-    wr1_en,
-    wr2_en,
-    wr1_row,
-    wr2_row,
-    wr1_data,
-    wr2_data,
     ram_rd_data,
     ins_empty_s2,
     ins_plain_s2,
@@ -53,9 +46,7 @@ module jf_shp_pieo_read (
     row_a_s3,
     elig_a_s3,
     match_a_s3,
-    keep_a_s3,
-    bypass_b1_s3,
-    bypass_b2_s3
+    keep_a_s3
 );
 
   `include "jf_shp_params.vh"
@@ -94,7 +85,6 @@ module jf_shp_pieo_read (
   input  wire              empty_s1;
   input  wire              has_next_s1;
   input  wire              has_prev_s1;
-  input  wire [RW-1:0]     row_tgt_s1;
   input  wire [RW-1:0]     row_next_s1;
   input  wire [RW-1:0]     row_prev_s1;
   input  wire [CW-1:0]     count_tgt_s1;
@@ -107,12 +97,6 @@ module jf_shp_pieo_read (
   input  wire [SL-1:0]     flush_slot_valid;
   input  wire [SL*QW-1:0]  flush_slot_queue;
   input  wire [SL*GW-1:0]  flush_slot_gen;
-  input  wire              wr1_en;
-  input  wire              wr2_en;
-  input  wire [RW-1:0]     wr1_row;
-  input  wire [RW-1:0]     wr2_row;
-  input  wire [XW-1:0]     wr1_data;
-  input  wire [XW-1:0]     wr2_data;
   input  wire [XW-1:0]     ram_rd_data;
   output reg               ins_empty_s2;
   output reg               ins_plain_s2;
@@ -136,8 +120,6 @@ module jf_shp_pieo_read (
   output reg  [E-1:0]      elig_a_s3;
   output reg  [E*SL-1:0]   match_a_s3;
   output reg  [E-1:0]      keep_a_s3;
-  output reg               bypass_b1_s3;
-  output reg               bypass_b2_s3;
   // verilog_format: on
 
   // Bit i set when a bit below i is set, in log depth
@@ -229,9 +211,6 @@ module jf_shp_pieo_read (
     end
   endgenerate
 
-  reg bypass_a1_s2;
-  reg bypass_a2_s2;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ins_empty_s2     <= 1'b0;
@@ -249,8 +228,6 @@ module jf_shp_pieo_read (
       pool_row_s2      <= {RW{1'b0}};
       a_valid_s2       <= {E{1'b0}};
       b_valid_s2       <= {E{1'b0}};
-      bypass_a1_s2     <= 1'b0;
-      bypass_a2_s2     <= 1'b0;
       x_elig_s2        <= 1'b0;
       x_match_s2       <= {SL{1'b0}};
     end else if (valid_s1) begin
@@ -269,8 +246,6 @@ module jf_shp_pieo_read (
       pool_row_s2      <= encode_n(pool_pick);
       a_valid_s2       <= a_valid_s1;
       b_valid_s2       <= b_valid_s1;
-      bypass_a1_s2     <= wr1_en && (wr1_row == row_tgt_s1);
-      bypass_a2_s2     <= wr2_en && (wr2_row == row_tgt_s1);
       x_elig_s2        <= x_elig_s1;
       x_match_s2       <= x_match_s1;
     end
@@ -286,9 +261,7 @@ module jf_shp_pieo_read (
   // S2: row A compares
   // ==========================================================================
 
-  // Row A was read in S1, in the cycle of the first write of the op before,
-  // and the RAM returns the old word, so the write registers stand in for it
-  wire [XW-1:0] row_a_s2 = bypass_a1_s2 ? wr1_data : bypass_a2_s2 ? wr2_data : ram_rd_data;
+  wire [XW-1:0] row_a_s2 = ram_rd_data;
   wire [E-1:0] elig_a_s2;
   wire [E-1:0] lag_a_s2;
   wire [E*SL-1:0] match_a_s2;
@@ -319,17 +292,13 @@ module jf_shp_pieo_read (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      elig_a_s3    <= {E{1'b0}};
-      match_a_s3   <= {(E * SL) {1'b0}};
-      keep_a_s3    <= {E{1'b0}};
-      bypass_b1_s3 <= 1'b0;
-      bypass_b2_s3 <= 1'b0;
+      elig_a_s3  <= {E{1'b0}};
+      match_a_s3 <= {(E * SL) {1'b0}};
+      keep_a_s3  <= {E{1'b0}};
     end else if (valid_s2) begin
-      elig_a_s3    <= elig_a_s2;
-      match_a_s3   <= match_a_s2;
-      keep_a_s3    <= keep_a_s2;
-      bypass_b1_s3 <= wr1_en && (wr1_row == row_b_s2);
-      bypass_b2_s3 <= wr2_en && (wr2_row == row_b_s2);
+      elig_a_s3  <= elig_a_s2;
+      match_a_s3 <= match_a_s2;
+      keep_a_s3  <= keep_a_s2;
     end
   end
 

@@ -37,14 +37,16 @@ module jf_shp_pieo_chk (
     removed,
     land_a_s4,
     land_b_s4,
-    valid_s5,
+    valid_s4,
     valid_s6,
-    wr1_en,
-    wr2_en,
-    wr1_row,
-    wr2_row,
-    wr1_data,
-    wr2_data,
+    write_b,
+    write_a_s4,
+    row_b_new,
+    count_b_new,
+    rank_b_new,
+    ram_wr_en,
+    ram_wr_row,
+    ram_wr_data,
     min_a_s6,
     min_b_s5
 );
@@ -100,14 +102,16 @@ module jf_shp_pieo_chk (
   input logic              removed;
   input logic [N-1:0]      land_a_s4;
   input logic [N-1:0]      land_b_s4;
-  input logic              valid_s5;
+  input logic              valid_s4;
   input logic              valid_s6;
-  input logic              wr1_en;
-  input logic              wr2_en;
-  input logic [RW-1:0]     wr1_row;
-  input logic [RW-1:0]     wr2_row;
-  input logic [XW-1:0]     wr1_data;
-  input logic [XW-1:0]     wr2_data;
+  input logic              write_b;
+  input logic              write_a_s4;
+  input logic [RW-1:0]     row_b_new;
+  input logic [CW-1:0]     count_b_new;
+  input logic [KW-1:0]     rank_b_new;
+  input logic              ram_wr_en;
+  input logic [RW-1:0]     ram_wr_row;
+  input logic [XW-1:0]     ram_wr_data;
   input logic [TW-1:0]     min_a_s6;
   input logic [TW-1:0]     min_b_s5;
   // verilog_format: on
@@ -313,44 +317,64 @@ module jf_shp_pieo_chk (
   // Rows written
   // ==========================================================================
 
-  row_main_written :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s5 && wr1_en |-> pos_count(
-      land_a_s4
-  ) > 0 && pos_row(
-      land_a_s4
-  ) == wr1_row && sorted(
-      wr1_data, pos_count(land_a_s4)
+  // The pass-on row is written in S3 with the summary that the pointer
+  // array takes at the end of S3, the main row in S4 after it
+  row_pass_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s3 && write_b |->
+      ram_wr_en && ram_wr_row == row_b_new && count_b_new != '0 &&
+      sorted(
+      ram_wr_data, int'(count_b_new)
   ) && rank_of(
-      wr1_data, 0
-  ) == pos_rank(
-      land_a_s4
-  ) && clamped(
-      wr1_data, pos_count(land_a_s4), $past(time_s1)
+      ram_wr_data, 0
+  ) == rank_b_new && clamped(
+      ram_wr_data, int'(count_b_new), time_s1
   ));
 
-  row_pass_written :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 && wr2_en |-> pos_count(
-      land_b_s4
+  row_main_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s4 && write_a_s4 |->
+      ram_wr_en && pos_count(
+      land_a_s4
   ) > 0 && pos_row(
-      land_b_s4
-  ) == wr2_row && sorted(
-      wr2_data, pos_count(land_b_s4)
+      land_a_s4
+  ) == ram_wr_row && sorted(
+      ram_wr_data, pos_count(land_a_s4)
   ) && rank_of(
-      wr2_data, 0
+      ram_wr_data, 0
   ) == pos_rank(
-      land_b_s4
+      land_a_s4
   ) && clamped(
-      wr2_data, pos_count(land_b_s4), $past(time_s1, 2)
+      ram_wr_data, pos_count(land_a_s4), time_s1
   ));
+
+  // Rows as written, for the smallest times that land in S6
+  logic [XW-1:0] pass_row_q;
+  logic [XW-1:0] main_row_q;
+  int            pass_count_q;
+  int            main_count_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_s3 && write_b) begin
+      pass_row_q   <= ram_wr_data;
+      pass_count_q <= int'(count_b_new);
+    end
+    if (valid_s4 && write_a_s4) begin
+      main_row_q   <= ram_wr_data;
+      main_count_q <= pos_count(land_a_s4);
+    end
+  end
 
   row_main_time :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 && wr1_en |-> min_a_s6 == earliest(
-      wr1_data, pos_count(land_a_s4)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s6 && land_a_s4 != '0 |-> min_a_s6 == earliest(
+      main_row_q, main_count_q
   ));
 
   row_pass_time :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 && wr2_en |-> min_b_s5 == earliest(
-      wr2_data, pos_count(land_b_s4)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s6 && land_b_s4 != '0 |-> min_b_s5 == earliest(
+      pass_row_q, pass_count_q
   ));
 
 endmodule
@@ -390,14 +414,16 @@ bind jf_shp_pieo jf_shp_pieo_chk u_pieo_chk (
     .removed       (removed),
     .land_a_s4     (land_a_s4),
     .land_b_s4     (land_b_s4),
-    .valid_s5      (valid_s5),
+    .valid_s4      (valid_s4),
     .valid_s6      (valid_s6),
-    .wr1_en        (wr1_en_q),
-    .wr2_en        (wr2_en_q),
-    .wr1_row       (wr1_row_q),
-    .wr2_row       (wr2_row_q),
-    .wr1_data      (wr1_data_q),
-    .wr2_data      (wr2_data_q),
+    .write_b       (write_b),
+    .write_a_s4    (write_a_s4),
+    .row_b_new     (row_b_new),
+    .count_b_new   (count_b_new),
+    .rank_b_new    (rank_b_new),
+    .ram_wr_en     (ram_wr_en),
+    .ram_wr_row    (ram_wr_row),
+    .ram_wr_data   (ram_wr_data),
     .min_a_s6      (min_a_s6),
     .min_b_s5      (min_b_s5)
 );
