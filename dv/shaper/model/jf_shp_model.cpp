@@ -134,6 +134,7 @@ void Model::wipe(uint64_t cycle) {
   last_decision_    = 0;
   deq_idle_         = cycle;
   queues_.assign(sizes_.queues, QueueState());
+  for (QueueState &q : queues_) q.cap = std::min(CAP_MAX, sizes_.descs);
   queued_ = 0;
   list_.clear();
   stale_made_ = 0;
@@ -341,7 +342,7 @@ uint32_t Model::status_of(const EnqFields &f, uint32_t queue_count, bool enabled
   uint32_t limit = std::min(queue_count, sizes_.queues);
   if (f.reserved || f.queue >= limit) return ST_BAD_QUEUE;
   if (!enabled || flushing) return ST_DISABLED;
-  if (queues_[f.queue].fifo.size() >= cap) return ST_QUEUE_FULL;
+  if (queues_[f.queue].fifo.size() >= std::min(cap, CAP_MAX)) return ST_QUEUE_FULL;
   if (!store_has_room) return ST_STORE_FULL;
   return ST_ACCEPT;
 }
@@ -377,27 +378,21 @@ void Model::commit_beat(uint64_t x, bool lenient) {
   }
   int64_t free_count = free_by_count(x);
   bool walk_room     = walk_possible(x) > 0;
-  // The small build may scale the reset cap to its own store
-  bool default_cap = in_range && !queues_[f.queue].cap_written && sizes_.descs < CAP_MAX;
-  const uint32_t caps[2] = {CAP_MAX, sizes_.descs};
   for (uint32_t qc : queue_count_.values(x)) {
-    for (int cap_index = 0; cap_index <= (default_cap ? 1 : 0); cap_index++) {
-      for (int use_qop = 0; use_qop <= (qop ? 1 : 0); use_qop++) {
-        for (int end = 0; end <= 1; end++) {
-          QueueFlags flags = now;
-          if (use_qop) flags = after_write(flags, qop->addr, qop->data);
-          if (default_cap && !(use_qop && qop->addr == JF_SHP_REG_QCAP)) flags.cap = caps[cap_index];
-          if (end) {
-            if (!flags.flushing || !flags.pending) continue;
-            flags = after_flush(flags);
-          }
-          bool room = free_count > 0;
-          alts.push_back({status_of(f, qc, flags.enabled, flags.flushing, flags.cap, room),
-                          use_qop != 0, end != 0, false});
-          if (!room && walk_room)
-            alts.push_back({status_of(f, qc, flags.enabled, flags.flushing, flags.cap, true),
-                            use_qop != 0, end != 0, true});
+    for (int use_qop = 0; use_qop <= (qop ? 1 : 0); use_qop++) {
+      for (int end = 0; end <= 1; end++) {
+        QueueFlags flags = now;
+        if (use_qop) flags = after_write(flags, qop->addr, qop->data);
+        if (end) {
+          if (!flags.flushing || !flags.pending) continue;
+          flags = after_flush(flags);
         }
+        bool room = free_count > 0;
+        alts.push_back({status_of(f, qc, flags.enabled, flags.flushing, flags.cap, room),
+                        use_qop != 0, end != 0, false});
+        if (!room && walk_room)
+          alts.push_back({status_of(f, qc, flags.enabled, flags.flushing, flags.cap, true),
+                          use_qop != 0, end != 0, true});
       }
     }
   }
@@ -690,6 +685,21 @@ void Model::end_flush(uint32_t q) {
   }
 }
 
+// A read that shows a flush over ends it here, so that an enable written
+// after the read takes effect at once instead of being held (section 7)
+void Model::observe_flush_end(const RegOp &op) {
+  if (op.addr == JF_SHP_REG_QCTRL && op.queue < sizes_.queues && !(op.rdata & JF_SHP_QCTRL_FLUSHING) &&
+      queues_[op.queue].flushing) {
+    end_flush(op.queue);
+    note("flush_end_read");
+  }
+  if (op.addr == JF_SHP_REG_STATUS && !(op.rdata & JF_SHP_STATUS_FLUSHING) && !flushing_.empty()) {
+    std::vector<uint32_t> ended(flushing_.begin(), flushing_.end());
+    for (uint32_t q : ended) end_flush(q);
+    note("flush_end_read");
+  }
+}
+
 void Model::settle_flushes(uint64_t x) {
   while (!walks_.empty() && walks_.front().done <= x) {
     counters_.flushed += walks_.front().count;
@@ -735,8 +745,7 @@ void Model::apply_qop(RegOp &op, uint64_t x) {
   if (op.queue >= sizes_.queues) return;
   QueueState &q = queues_[op.queue];
   if (op.addr == JF_SHP_REG_QCAP) {
-    q.cap         = op.data & 0x7FFF;
-    q.cap_written = true;
+    q.cap = op.data & 0x7FFF;
     return;
   }
   if (op.addr != JF_SHP_REG_QCTRL) return;
@@ -810,9 +819,8 @@ int Model::classify(uint32_t addr, bool write, uint32_t queue) const {
 static int allowed_codes(int kind) {
   const int okay = 1, slverr = 4;
   switch (kind) {
-    case OP_ERROR: return slverr;
-    case OP_READONLY:
-    case OP_UNALIGNED: return okay | slverr;
+    case OP_ERROR:
+    case OP_UNALIGNED: return slverr;
     default: return okay;
   }
 }
@@ -981,8 +989,6 @@ std::set<uint32_t> Model::read_values(uint32_t addr, uint32_t q, uint64_t x) con
       break;
     case JF_SHP_REG_QCAP:
       values.insert(qs.cap);
-      values.insert(std::min(qs.cap, CAP_MAX));
-      if (!qs.cap_written) values.insert(sizes_.descs);
       break;
     case JF_SHP_REG_QDEPTH: values.insert(uint32_t(qs.fifo.size())); break;
     default: break;
@@ -1026,7 +1032,10 @@ void Model::track_reads(uint64_t x, bool before_events) {
     bool ok = op.interval ? (op.rdata >= op.low && op.rdata <= op.high)
                           : op.values.count(op.rdata) > 0;
     note("read_checked");
-    if (ok) continue;
+    if (ok) {
+      observe_flush_end(op);
+      continue;
+    }
     if (op.interval)
       fail("read of offset %03x (QSEL %u) in cycles %llu to %llu returned %u, expected %llu to "
            "%llu",

@@ -184,7 +184,6 @@ struct QueueState {
   uint64_t flush_until = 0;
   uint32_t gen  = 0;
   uint32_t cap  = CAP_MAX;
-  bool     cap_written = false;
   Setting  gap;
   Setting  tau;
   std::vector<Tat> tats{Tat{0, false}};
@@ -340,6 +339,7 @@ private:
   void pop_beat(uint64_t x, const PopSeen &seen);
   void settle_flushes(uint64_t x);
   void end_flush(uint32_t q);
+  void observe_flush_end(const RegOp &op);
   void close_qop(uint64_t x);
   RegOp *open_qop(uint64_t x);
   void track_reads(uint64_t x, bool before_events);

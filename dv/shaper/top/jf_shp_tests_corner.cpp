@@ -191,6 +191,21 @@ void place(Harness &h, uint32_t queue, const Pacer &pacer, uint64_t target, uint
 // End checks
 // ============================================================================
 
+// Access rules of section 8.1 on an idle block: a write to a read-only
+// register is answered OKAY and changes nothing, an unaligned access gets
+// SLVERR, and a cap above 16,384 reads back as written. The model gives the
+// expected responses and values.
+void check_access_rules(Harness &h) {
+  h.write(JF_SHP_REG_CNT_STALE, 0);
+  h.read(JF_SHP_REG_CNT_STALE);
+  h.write(JF_SHP_REG_CONTROL + 2, JF_SHP_CONTROL_PAUSE);
+  h.read(JF_SHP_REG_CONTROL);
+  h.read(JF_SHP_REG_ID + 1);
+  h.qwrite(0, JF_SHP_REG_QCAP, 0x7FFF);
+  h.read(JF_SHP_REG_QCAP);
+  cover(h, "access_rules_checked", 1);
+}
+
 // With no queue flushing and the block drained, the list is empty, and
 // every entry made stale by a disable was counted once, by CNT_STALE or by
 // CNT_SCRUBBED (sections 7 and 8.2)
@@ -207,6 +222,7 @@ void check_quiet(Harness &h) {
     h.fail("CNT_STALE %u plus CNT_SCRUBBED %u, expected %llu stale entries from the disables "
            "(section 8.2)",
            stale, scrubbed, (unsigned long long)h.model.stale_made());
+  check_access_rules(h);
   cover(h, "quiet_checked", 1);
 }
 
