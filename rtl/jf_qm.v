@@ -76,9 +76,13 @@ module jf_qm (
     qm_flush_valid,
     qm_flush_queue,
     qm_flush_count,
+    qm_flush_tail,
     rcl_walk_rd_valid,
     rcl_walk_rd_index,
     qm_walk_next_index,
+    rcl_back_rd_valid,
+    rcl_back_rd_index,
+    qm_walk_prev_index,
     rcl_alloc_valid,
     rcl_alloc_index,
     qm_rcl_alloc_ready,
@@ -190,9 +194,13 @@ module jf_qm (
   output wire                      qm_flush_valid;
   output wire [JF_QUEUE_AW-1:0]    qm_flush_queue;
   output wire [JF_COUNT_W-1:0]     qm_flush_count;
+  output wire [JF_INDEX_W-1:0]     qm_flush_tail;
   input  wire                      rcl_walk_rd_valid;
   input  wire [JF_INDEX_W-1:0]     rcl_walk_rd_index;
   output wire [JF_INDEX_W-1:0]     qm_walk_next_index;
+  input  wire                      rcl_back_rd_valid;
+  input  wire [JF_INDEX_W-1:0]     rcl_back_rd_index;
+  output wire [JF_INDEX_W-1:0]     qm_walk_prev_index;
   input  wire                      rcl_alloc_valid;
   input  wire [JF_INDEX_W-1:0]     rcl_alloc_index;
   output wire                      qm_rcl_alloc_ready;
@@ -472,6 +480,7 @@ module jf_qm (
       .qm_flush_valid      (qm_flush_valid),
       .qm_flush_queue      (qm_flush_queue),
       .qm_flush_count      (qm_flush_count),
+      .qm_flush_tail       (qm_flush_tail),
       .qm_drop_valid       (qm_drop_valid),
       .qm_drop_queue       (qm_drop_queue),
       .qm_drop_amount      (qm_drop_amount),
@@ -528,7 +537,10 @@ module jf_qm (
       .qm_la_next        (qm_la_next),
       .rcl_walk_rd_valid (rcl_walk_rd_valid),
       .rcl_walk_rd_index (rcl_walk_rd_index),
-      .qm_walk_next_index(qm_walk_next_index)
+      .qm_walk_next_index(qm_walk_next_index),
+      .rcl_back_rd_valid (rcl_back_rd_valid),
+      .rcl_back_rd_index (rcl_back_rd_index),
+      .qm_walk_prev_index(qm_walk_prev_index)
   );
 
   jf_qm_free u_free (

@@ -57,6 +57,7 @@ module jf_qm_commit (
     qm_flush_valid,
     qm_flush_queue,
     qm_flush_count,
+    qm_flush_tail,
     qm_drop_valid,
     qm_drop_queue,
     qm_drop_amount,
@@ -156,6 +157,7 @@ module jf_qm_commit (
   output wire                      qm_flush_valid;
   output wire [AW-1:0]             qm_flush_queue;
   output wire [JF_COUNT_W-1:0]     qm_flush_count;
+  output wire [JF_INDEX_W-1:0]     qm_flush_tail;
 
   // Counters and register operations
   output wire                      qm_drop_valid;
@@ -411,6 +413,7 @@ module jf_qm_commit (
   assign qm_flush_valid = flush_e4;
   assign qm_flush_queue = qaddr_e4;
   assign qm_flush_count = depth_e4;
+  assign qm_flush_tail = tail_e4;
 
   // Counters
   assign qm_drop_valid = (beat_e4 && !accept_e4 && real_e4) || rcl_e4;

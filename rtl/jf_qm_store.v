@@ -25,7 +25,10 @@ module jf_qm_store (
     qm_la_next,
     rcl_walk_rd_valid,
     rcl_walk_rd_index,
-    qm_walk_next_index
+    qm_walk_next_index,
+    rcl_back_rd_valid,
+    rcl_back_rd_index,
+    qm_walk_prev_index
 );
 
   `include "jf_params.vh"
@@ -66,6 +69,9 @@ module jf_qm_store (
   input  wire                   rcl_walk_rd_valid;
   input  wire [IW-1:0]          rcl_walk_rd_index;
   output wire [IW-1:0]          qm_walk_next_index;
+  input  wire                   rcl_back_rd_valid;
+  input  wire [IW-1:0]          rcl_back_rd_index;
+  output wire [IW-1:0]          qm_walk_prev_index;
   // verilog_format: on
 
   // ==========================================================================
@@ -149,6 +155,21 @@ module jf_qm_store (
       .rd_en  (rcl_walk_rd_valid),
       .rd_addr(rcl_walk_rd_index),
       .rd_data(qm_walk_next_index)
+  );
+
+  // Previous indices, walker copy, written at the new entry by the same link
+  jf_ram_1r1w #(
+      .DEPTH (JF_DESCS),
+      .WIDTH (IW),
+      .ADDR_W(IW)
+  ) u_prev_walk (
+      .clk    (clk),
+      .wr_en  (link_wr_en),
+      .wr_addr(link_wr_next[JF_NEXT_INDEX_LSB+:IW]),
+      .wr_data(link_wr_index),
+      .rd_en  (rcl_back_rd_valid),
+      .rd_addr(rcl_back_rd_index),
+      .rd_data(qm_walk_prev_index)
   );
 
 endmodule

@@ -279,6 +279,9 @@ class Bench {
   std::deque<Walk> walks_;
   std::deque<std::pair<int, uint64_t>> walker_free_;
   bool rcl_valid_ = false;
+  bool back_pending_ = false;
+  int back_expect_   = 0;
+  int back_at_       = 0;
   int rcl_queue_ = 0, rcl_count_ = 0;
   int held_ = 0;
 
@@ -458,6 +461,26 @@ void Bench::drive_early() {
     if (w.have_cur && w.returned + 1 < w.list.size()) {
       d.rcl_walk_rd_valid = 1;
       d.rcl_walk_rd_index = static_cast<uint16_t>(w.cur);
+    }
+  }
+
+  // Previous indices: every entry behind the head of a walk names the entry
+  // ahead of it, read once beside the forward walk
+  if (back_pending_ && d.qm_walk_prev_index != back_expect_) {
+    fail("walker prev copy: entry %d previous index %d, expected %d", back_at_, d.qm_walk_prev_index,
+         back_expect_);
+  }
+  back_pending_       = false;
+  d.rcl_back_rd_valid = 0;
+  d.rcl_back_rd_index = static_cast<uint16_t>(rng_.below(kDescs));
+  if (!walks_.empty() && walks_.front().start <= now_) {
+    const Walk &w = walks_.front();
+    if (w.returned >= 1 && w.returned < w.list.size()) {
+      back_at_            = w.list[w.returned].index;
+      back_expect_        = w.list[w.returned - 1].index;
+      back_pending_       = true;
+      d.rcl_back_rd_valid = 1;
+      d.rcl_back_rd_index = static_cast<uint16_t>(back_at_);
     }
   }
   d.rcl_qop_valid = rcl_valid_;
@@ -889,6 +912,10 @@ void Bench::apply_commit() {
   std::deque<qm::Desc> flushed = model_.apply_op(s.op, cw_.op);
   if (cw_.op.flush) {
     n_flush_++;
+    if (flushed.empty() || d.qm_flush_tail != flushed.back().index) {
+      fail("flush record of queue %d: tail %d, expected %d", s.op.queue, d.qm_flush_tail,
+           flushed.empty() ? -1 : flushed.back().index);
+    }
     held_ += static_cast<int>(flushed.size());
     Walk w;
     w.queue = s.op.queue;
@@ -1142,6 +1169,7 @@ void Bench::do_reset(int cycles) {
   d.aft_free_valid = 0;
   d.aft_la_valid = 0;
   d.rcl_walk_rd_valid = 0;
+  d.rcl_back_rd_valid = 0;
   d.regs_init_done = 0;
   d.eval();
   for (int i = 0; i < cycles; i++) {
@@ -1174,7 +1202,8 @@ void Bench::do_reset(int cycles) {
   push_expect_   = PushExpect();
   walks_.clear();
   walker_free_.clear();
-  rcl_valid_ = false;
+  rcl_valid_    = false;
+  back_pending_ = false;
   held_      = 0;
   allocs_    = 0;
   returns_.clear();
