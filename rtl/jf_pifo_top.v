@@ -139,7 +139,9 @@ module jf_pifo_top (
   wire                      qm_flush_valid;
   wire [   JF_QUEUE_AW-1:0] qm_flush_queue;
   wire [    JF_COUNT_W-1:0] qm_flush_count;
+  wire [    JF_INDEX_W-1:0] qm_flush_tail;
   wire [    JF_INDEX_W-1:0] qm_walk_next_index;
+  wire [    JF_INDEX_W-1:0] qm_walk_prev_index;
   wire                      qm_rcl_alloc_ready;
   wire                      qm_drop_valid;
   wire [   JF_QUEUE_AW-1:0] qm_drop_queue;
@@ -229,6 +231,8 @@ module jf_pifo_top (
   wire [   JF_QUEUE_AW-1:0] rcl_head_rd_queue;
   wire                      rcl_walk_rd_valid;
   wire [    JF_INDEX_W-1:0] rcl_walk_rd_index;
+  wire                      rcl_back_rd_valid;
+  wire [    JF_INDEX_W-1:0] rcl_back_rd_index;
   wire                      rcl_alloc_valid;
   wire [    JF_INDEX_W-1:0] rcl_alloc_index;
   wire                      rcl_qop_valid;
@@ -317,9 +321,13 @@ module jf_pifo_top (
       .qm_flush_valid      (qm_flush_valid),
       .qm_flush_queue      (qm_flush_queue),
       .qm_flush_count      (qm_flush_count),
+      .qm_flush_tail       (qm_flush_tail),
       .rcl_walk_rd_valid   (rcl_walk_rd_valid),
       .rcl_walk_rd_index   (rcl_walk_rd_index),
       .qm_walk_next_index  (qm_walk_next_index),
+      .rcl_back_rd_valid   (rcl_back_rd_valid),
+      .rcl_back_rd_index   (rcl_back_rd_index),
+      .qm_walk_prev_index  (qm_walk_prev_index),
       .rcl_alloc_valid     (rcl_alloc_valid),
       .rcl_alloc_index     (rcl_alloc_index),
       .qm_rcl_alloc_ready  (qm_rcl_alloc_ready),
@@ -531,6 +539,7 @@ module jf_pifo_top (
       .qm_flush_valid    (qm_flush_valid),
       .qm_flush_queue    (qm_flush_queue),
       .qm_flush_count    (qm_flush_count),
+      .qm_flush_tail     (qm_flush_tail),
       .aft_push_wr_count (aft_push_wr_count),
       .aft_push_rd_count (aft_push_rd_count),
       .rcl_head_rd_valid (rcl_head_rd_valid),
@@ -539,6 +548,9 @@ module jf_pifo_top (
       .rcl_walk_rd_valid (rcl_walk_rd_valid),
       .rcl_walk_rd_index (rcl_walk_rd_index),
       .qm_walk_next_index(qm_walk_next_index),
+      .rcl_back_rd_valid (rcl_back_rd_valid),
+      .rcl_back_rd_index (rcl_back_rd_index),
+      .qm_walk_prev_index(qm_walk_prev_index),
       .rcl_alloc_valid   (rcl_alloc_valid),
       .rcl_alloc_index   (rcl_alloc_index),
       .qm_rcl_alloc_ready(qm_rcl_alloc_ready),

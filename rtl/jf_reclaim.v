@@ -8,6 +8,7 @@ module jf_reclaim (
     qm_flush_valid,
     qm_flush_queue,
     qm_flush_count,
+    qm_flush_tail,
     aft_push_wr_count,
     aft_push_rd_count,
     rcl_head_rd_valid,
@@ -16,6 +17,9 @@ module jf_reclaim (
     rcl_walk_rd_valid,
     rcl_walk_rd_index,
     qm_walk_next_index,
+    rcl_back_rd_valid,
+    rcl_back_rd_index,
+    qm_walk_prev_index,
     rcl_alloc_valid,
     rcl_alloc_index,
     qm_rcl_alloc_ready,
@@ -37,6 +41,7 @@ module jf_reclaim (
   input  wire                            qm_flush_valid;
   input  wire [JF_QUEUE_AW-1:0]          qm_flush_queue;
   input  wire [JF_COUNT_W-1:0]           qm_flush_count;
+  input  wire [JF_INDEX_W-1:0]           qm_flush_tail;
   input  wire [7:0]                      aft_push_wr_count;
   input  wire [7:0]                      aft_push_rd_count;
   output wire                            rcl_head_rd_valid;
@@ -45,6 +50,9 @@ module jf_reclaim (
   output wire                            rcl_walk_rd_valid;
   output wire [JF_INDEX_W-1:0]           rcl_walk_rd_index;
   input  wire [JF_INDEX_W-1:0]           qm_walk_next_index;
+  output wire                            rcl_back_rd_valid;
+  output wire [JF_INDEX_W-1:0]           rcl_back_rd_index;
+  input  wire [JF_INDEX_W-1:0]           qm_walk_prev_index;
   output wire                            rcl_alloc_valid;
   output wire [JF_INDEX_W-1:0]           rcl_alloc_index;
   input  wire                            qm_rcl_alloc_ready;
@@ -59,15 +67,18 @@ module jf_reclaim (
 
 
   // verilog_format: off
-  localparam integer RECORD_W   = JF_COUNT_W + JF_QUEUE_AW;
+  localparam integer RECORD_W   = JF_INDEX_W + JF_COUNT_W + JF_QUEUE_AW;
+  localparam integer RECHECK_W  = JF_COUNT_W + JF_QUEUE_AW;
   localparam integer QUEUE_LSB  = 0;
   localparam integer COUNT_LSB  = JF_QUEUE_AW;
+  localparam integer TAIL_LSB   = JF_QUEUE_AW + JF_COUNT_W;
   localparam integer SLOT_W     = JF_PUSH_FIFO_AW;
   localparam integer SLOTS      = JF_PUSH_FIFO_DEPTH;
   localparam integer RECHECKS   = 4;
   localparam integer RECHECK_AW = 2;
 
   localparam [JF_COUNT_W-1:0] ONE = {{(JF_COUNT_W - 1) {1'b0}}, 1'b1};
+  localparam [JF_COUNT_W-1:0] TWO = {{(JF_COUNT_W - 2) {1'b0}}, 2'b10};
   localparam [RECHECK_AW:0]   RECHECK_LAST = {1'b0, {RECHECK_AW{1'b1}}};
   // verilog_format: on
 
@@ -78,9 +89,11 @@ module jf_reclaim (
   reg                   flush1_valid;
   reg [JF_QUEUE_AW-1:0] flush1_queue;
   reg [ JF_COUNT_W-1:0] flush1_count;
+  reg [ JF_INDEX_W-1:0] flush1_tail;
   reg                   flush2_valid;
   reg [JF_QUEUE_AW-1:0] flush2_queue;
   reg [ JF_COUNT_W-1:0] flush2_count;
+  reg [ JF_INDEX_W-1:0] flush2_tail;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,8 +108,10 @@ module jf_reclaim (
   always @(posedge clk) begin
     flush1_queue <= qm_flush_queue;
     flush1_count <= qm_flush_count;
+    flush1_tail  <= qm_flush_tail;
     flush2_queue <= flush1_queue;
     flush2_count <= flush1_count;
+    flush2_tail  <= flush1_tail;
   end
 
   wire                 record_valid;
@@ -114,7 +129,7 @@ module jf_reclaim (
       .clk      (clk),
       .rst_n    (rst_n),
       .wr_en    (flush2_valid),
-      .wr_data  ({flush2_count, flush2_queue}),
+      .wr_data  ({flush2_tail, flush2_count, flush2_queue}),
       .rd_en    (walk_start),
       .out_valid(record_valid),
       .out_data (record_data),
@@ -123,6 +138,7 @@ module jf_reclaim (
 
   wire [JF_QUEUE_AW-1:0] record_queue = record_data[QUEUE_LSB+:JF_QUEUE_AW];
   wire [JF_COUNT_W-1:0] record_size = record_data[COUNT_LSB+:JF_COUNT_W];
+  wire [JF_INDEX_W-1:0] record_tail = record_data[TAIL_LSB+:JF_INDEX_W];
 
   // ==========================================================================
   // Head arrivals still in the push FIFO
@@ -186,58 +202,78 @@ module jf_reclaim (
   reg [JF_QUEUE_AW-1:0] walk_queue;
   reg [JF_COUNT_W-1:0] walk_count;
   reg walking;
-  reg fetch_valid;
-  reg fetch_from_head;
-  reg fetch_last;
+  reg walk_last;
+  reg from_head;
+  reg from_tail;
+  reg forward_turn;
+  reg [JF_INDEX_W-1:0] forward_index;
+  reg [JF_INDEX_W-1:0] backward_index;
 
-  wire recheck_push = fetch_valid && fetch_last;
+  wire recheck_push = walking && walk_last;
   wire [RECHECK_AW:0] recheck_level;
   wire recheck_empty;
   wire recheck_full;
-  wire [RECORD_W-1:0] recheck_data;
+  wire [RECHECK_W-1:0] recheck_data;
 
   // A record starts only when its recheck will find room even if none is taken
-  // meanwhile, so the chase never stops in the middle of a list.
+  // meanwhile, so a walk never stops in the middle of a list.
   wire recheck_room = !recheck_full && !(recheck_level == RECHECK_LAST && recheck_push);
 
-  assign walk_start = !walking && record_valid && passed_any && recheck_room;
+  assign walk_start = (!walking || walk_last) && record_valid && passed_any && recheck_room;
 
-  // Index arriving this cycle, from the head table or the walker copy
-  wire [JF_INDEX_W-1:0] walk_index = fetch_from_head ? aft_head_rd_index : qm_walk_next_index;
+  // The list is followed from both ends, through the next indices from the
+  // head and the previous indices from the tail. Each chain reloads its own
+  // index register from its read, two cycles a step, so the two take turns
+  // and together return one entry per cycle.
+  wire walk_more = walking && !walk_last;
+  wire [JF_INDEX_W-1:0] walk_index = from_head    ? aft_head_rd_index :
+                                     from_tail    ? backward_index    :
+                                     forward_turn ? qm_walk_next_index : qm_walk_prev_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_left       <= {JF_COUNT_W{1'b0}};
-      walking         <= 1'b0;
-      fetch_valid     <= 1'b0;
-      fetch_from_head <= 1'b0;
-      fetch_last      <= 1'b0;
-    end else begin
-      fetch_valid     <= walk_start || walking;
-      fetch_from_head <= walk_start;
-      if (walk_start) begin
-        walk_left  <= record_size - ONE;
-        walking    <= (record_size != ONE);
-        fetch_last <= (record_size == ONE);
-      end else if (walking) begin
-        walk_left  <= walk_left - ONE;
-        walking    <= (walk_left != ONE);
-        fetch_last <= (walk_left == ONE);
-      end
+      walk_left    <= {JF_COUNT_W{1'b0}};
+      walking      <= 1'b0;
+      walk_last    <= 1'b0;
+      from_head    <= 1'b0;
+      from_tail    <= 1'b0;
+      forward_turn <= 1'b0;
+    end else if (walk_start) begin
+      walk_left    <= record_size;
+      walking      <= 1'b1;
+      walk_last    <= (record_size == ONE);
+      from_head    <= 1'b1;
+      from_tail    <= 1'b0;
+      forward_turn <= 1'b1;
+    end else if (walking) begin
+      walk_left    <= walk_left - ONE;
+      walking      <= (walk_left != ONE);
+      walk_last    <= (walk_left == TWO);
+      from_head    <= 1'b0;
+      from_tail    <= from_head;
+      forward_turn <= !forward_turn;
     end
   end
 
   always @(posedge clk) begin
     if (walk_start) begin
-      walk_queue <= record_queue;
-      walk_count <= record_size;
+      walk_queue     <= record_queue;
+      walk_count     <= record_size;
+      backward_index <= record_tail;
+    end else if (walking && !forward_turn && !from_tail) begin
+      backward_index <= qm_walk_prev_index;
+    end
+    if (walking && forward_turn) begin
+      forward_index <= walk_index;
     end
   end
 
   assign rcl_head_rd_valid = walk_start;
   assign rcl_head_rd_queue = record_queue;
-  assign rcl_walk_rd_valid = walking;
-  assign rcl_walk_rd_index = walk_index;
+  assign rcl_walk_rd_valid = walk_more && !forward_turn;
+  assign rcl_walk_rd_index = forward_index;
+  assign rcl_back_rd_valid = walk_more && forward_turn && !from_head;
+  assign rcl_back_rd_index = backward_index;
 
   // ==========================================================================
   // Rechecks
@@ -246,7 +282,7 @@ module jf_reclaim (
   jf_fifo #(
       .DEPTH(RECHECKS),
       .AW   (RECHECK_AW),
-      .WIDTH(RECORD_W)
+      .WIDTH(RECHECK_W)
   ) u_rechecks (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -269,7 +305,7 @@ module jf_reclaim (
 
   wire alloc_take = rcl_alloc_valid && qm_rcl_alloc_ready;
 
-  // The returned index comes straight from the head table or the walker copy,
+  // The returned index comes straight from the head table or a walker array,
   // so the list registers it before its own RAM.
   jf_reclaim_fifo #(
       .DEPTH      (JF_DESCS),
@@ -279,7 +315,7 @@ module jf_reclaim (
   ) u_free_list (
       .clk      (clk),
       .rst_n    (rst_n),
-      .wr_en    (fetch_valid),
+      .wr_en    (walking),
       .wr_data  (walk_index),
       .rd_en    (qm_rcl_alloc_ready),
       .out_valid(rcl_alloc_valid),
@@ -308,7 +344,7 @@ module jf_reclaim (
   assign rcl_dbg_held = held;
   assign rcl_init_done = init_done;
   assign rcl_idle = !flush1_valid && !flush2_valid &&
-      (record_count == {(JF_QUEUE_AW + 1) {1'b0}}) && !fetch_valid &&
+      (record_count == {(JF_QUEUE_AW + 1) {1'b0}}) && !walking &&
       recheck_empty;
 
 endmodule

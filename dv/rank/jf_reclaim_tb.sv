@@ -16,6 +16,7 @@ module jf_reclaim_tb;
   logic                   qm_flush_valid;
   logic [JF_QUEUE_AW-1:0] qm_flush_queue;
   logic [ JF_COUNT_W-1:0] qm_flush_count;
+  logic [ JF_INDEX_W-1:0] qm_flush_tail;
   logic [            7:0] aft_push_wr_count;
   logic [            7:0] aft_push_rd_count;
   logic                   rcl_head_rd_valid;
@@ -24,6 +25,9 @@ module jf_reclaim_tb;
   logic                   rcl_walk_rd_valid;
   logic [ JF_INDEX_W-1:0] rcl_walk_rd_index;
   logic [ JF_INDEX_W-1:0] qm_walk_next_index;
+  logic                   rcl_back_rd_valid;
+  logic [ JF_INDEX_W-1:0] rcl_back_rd_index;
+  logic [ JF_INDEX_W-1:0] qm_walk_prev_index;
   logic                   rcl_alloc_valid;
   logic [ JF_INDEX_W-1:0] rcl_alloc_index;
   logic                   qm_rcl_alloc_ready;
@@ -42,6 +46,7 @@ module jf_reclaim_tb;
       .qm_flush_valid    (qm_flush_valid),
       .qm_flush_queue    (qm_flush_queue),
       .qm_flush_count    (qm_flush_count),
+      .qm_flush_tail     (qm_flush_tail),
       .aft_push_wr_count (aft_push_wr_count),
       .aft_push_rd_count (aft_push_rd_count),
       .rcl_head_rd_valid (rcl_head_rd_valid),
@@ -50,6 +55,9 @@ module jf_reclaim_tb;
       .rcl_walk_rd_valid (rcl_walk_rd_valid),
       .rcl_walk_rd_index (rcl_walk_rd_index),
       .qm_walk_next_index(qm_walk_next_index),
+      .rcl_back_rd_valid (rcl_back_rd_valid),
+      .rcl_back_rd_index (rcl_back_rd_index),
+      .qm_walk_prev_index(qm_walk_prev_index),
       .rcl_alloc_valid   (rcl_alloc_valid),
       .rcl_alloc_index   (rcl_alloc_index),
       .qm_rcl_alloc_ready(qm_rcl_alloc_ready),
@@ -70,6 +78,7 @@ module jf_reclaim_tb;
   // ==========================================================================
 
   logic [JF_INDEX_W-1:0] next_word [JF_DESCS];
+  logic [JF_INDEX_W-1:0] prev_word [JF_DESCS];
   logic [JF_INDEX_W-1:0] head_table[JF_QUEUES];
   bit                    head_ready[JF_QUEUES];
 
@@ -102,17 +111,18 @@ module jf_reclaim_tb;
   longint flushed_total = 0;
   longint allocated_total = 0;
   longint outstanding = 0;
-  longint walk_reads = 0;
-  bit     read_last = 0;
+  longint returns_total = 0;
   longint walk_cycles = 0;
   longint busy_cycles = 0;
   longint records_done = 0;
   longint cycle = 0;
 
-  // Walk check state
-  int unsigned walk_pos = 0;
+  // Walk check state: step k of a walk of n entries returns list[(k - 1) / 2]
+  // for odd k and list[n - k / 2] for even k
+  int unsigned walk_step = 0;
   bit walk_active = 0;
   record_t walk_cur;
+  int unsigned return_order[$];
 
   function automatic void fail(string what);
     errors++;
@@ -137,10 +147,10 @@ module jf_reclaim_tb;
     flushed_total = 0;
     allocated_total = 0;
     outstanding = 0;
-    walk_reads = 0;
-    read_last = 0;
+    returns_total = 0;
+    return_order.delete();
     walk_active = 0;
-    walk_pos = 0;
+    walk_step = 0;
     aft_push_wr_count = 8'd0;
     aft_push_rd_count = 8'd0;
   endtask
@@ -148,6 +158,7 @@ module jf_reclaim_tb;
   // Read ports, one cycle, data held between reads
   always @(posedge clk) begin
     if (rcl_walk_rd_valid) qm_walk_next_index <= next_word[rcl_walk_rd_index];
+    if (rcl_back_rd_valid) qm_walk_prev_index <= prev_word[rcl_back_rd_index];
     if (rcl_head_rd_valid) aft_head_rd_index <= head_table[rcl_head_rd_queue];
   end
 
@@ -181,6 +192,7 @@ module jf_reclaim_tb;
     qm_flush_valid = 1'b0;
     qm_flush_queue = JF_QUEUE_AW'($urandom);
     qm_flush_count = JF_COUNT_W'($urandom);
+    qm_flush_tail = JF_INDEX_W'($urandom);
     if ($urandom_range(99) < flush_rate && pool.size() > 0) begin
       q = $urandom_range(JF_QUEUES - 1);
       if (!queue_busy[q]) begin
@@ -198,6 +210,8 @@ module jf_reclaim_tb;
         end
         for (int i = 0; i + 1 < n; i++) next_word[rec.list[i]] = JF_INDEX_W'(rec.list[i+1]);
         next_word[rec.list[n-1]] = JF_INDEX_W'($urandom);
+        for (int i = 1; i < n; i++) prev_word[rec.list[i]] = JF_INDEX_W'(rec.list[i-1]);
+        prev_word[rec.list[0]] = JF_INDEX_W'($urandom);
 
         // The head is current at once, or arrives by a push in flight that is
         // counted within two cycles of the flush
@@ -217,6 +231,7 @@ module jf_reclaim_tb;
         qm_flush_valid = 1'b1;
         qm_flush_queue = JF_QUEUE_AW'(q);
         qm_flush_count = JF_COUNT_W'(n);
+        qm_flush_tail = JF_INDEX_W'(rec.list[n-1]);
       end
     end
 
@@ -271,13 +286,40 @@ module jf_reclaim_tb;
     end
     if (rcl_free_count > rcl_dbg_held) fail("free count above held count");
 
-    // An index read in cycle c arrives in c + 1 and is on the free list from c + 2
-    if (rcl_free_count !== JF_DCOUNT_W'(walk_reads - read_last - allocated_total)) begin
+    // An entry returned in cycle c is on the free list from c + 1
+    if (rcl_free_count !== JF_DCOUNT_W'(returns_total - allocated_total)) begin
       fail($sformatf("rcl_free_count %0d, expected %0d", rcl_free_count,
-                     walk_reads - read_last - allocated_total));
+                     returns_total - allocated_total));
     end
 
-    // Head read: only once the head arrival has issued, and only in record order
+    // Walk: one return per cycle in the n cycles after the head read, and each
+    // chain read only where a later return needs it
+    if (walk_active) begin
+      int unsigned k = walk_step + 1;
+      int unsigned n = walk_cur.count;
+      bit want_forward = (k % 2 == 0) && (k + 1 <= n);
+      bit want_backward = (k % 2 == 1) && (k >= 3) && (k + 1 <= n);
+      walk_step = k;
+      return_order.push_back((k % 2 == 1) ? walk_cur.list[(k-1)/2] : walk_cur.list[n-k/2]);
+      returns_total++;
+      walk_cycles++;
+      if (rcl_walk_rd_valid !== want_forward) begin
+        fail($sformatf("walk read %0d at step %0d of %0d", rcl_walk_rd_valid, k, n));
+      end else if (want_forward && rcl_walk_rd_index !== JF_INDEX_W'(walk_cur.list[k/2-1])) begin
+        fail($sformatf("walk read %0d, expected %0d", rcl_walk_rd_index, walk_cur.list[k/2-1]));
+      end
+      if (rcl_back_rd_valid !== want_backward) begin
+        fail($sformatf("back read %0d at step %0d of %0d", rcl_back_rd_valid, k, n));
+      end else if (want_backward && rcl_back_rd_index !== JF_INDEX_W'(walk_cur.list[n-(k-1)/2])) begin
+        fail($sformatf("back read %0d, expected %0d", rcl_back_rd_index, walk_cur.list[n-(k-1)/2]));
+      end
+      if (k == n) walk_active = 0;
+    end else if (rcl_walk_rd_valid || rcl_back_rd_valid) begin
+      fail("walker read outside a list");
+    end
+
+    // Head read: in the cycle of the last return at the earliest, only once
+    // the head arrival has issued, and only in record order
     if (rcl_head_rd_valid) begin
       if (walk_active) fail("head read while a list is being walked");
       if (walk_expect.size() == 0) begin
@@ -288,30 +330,20 @@ module jf_reclaim_tb;
           fail($sformatf("head read of queue %0d, expected %0d", rcl_head_rd_queue, walk_cur.queue));
         end
         if (!head_ready[walk_cur.queue]) fail("head read before the head arrival issued");
-        walk_active = (walk_cur.count > 1);
-        walk_pos = 0;
+        walk_active = 1;
+        walk_step = 0;
       end
-    end else if (walk_active) begin
-      // Walk reads follow the list one per cycle, with no gap
-      if (!rcl_walk_rd_valid) begin
-        fail("gap in the walk");
-      end else if (rcl_walk_rd_index !== JF_INDEX_W'(walk_cur.list[walk_pos])) begin
-        fail($sformatf("walk read %0d, expected %0d", rcl_walk_rd_index, walk_cur.list[walk_pos]));
-      end
-      walk_pos++;
-      if (walk_pos + 1 == walk_cur.count) walk_active = 0;
-    end else if (rcl_walk_rd_valid) begin
-      fail("walk read outside a list");
     end
-    if (rcl_head_rd_valid && rcl_walk_rd_valid) fail("head and walk reads in one cycle");
-    if (rcl_head_rd_valid || rcl_walk_rd_valid) walk_cycles++;
-    read_last = rcl_head_rd_valid || rcl_walk_rd_valid;
-    if (read_last) walk_reads++;
 
     // Allocation
     if (rcl_alloc_valid && qm_rcl_alloc_ready) begin
       if (!handed[rcl_alloc_index]) begin
         fail($sformatf("allocated index %0d that was not flushed", rcl_alloc_index));
+      end
+      if (return_order.size() == 0) begin
+        fail("allocation with nothing returned");
+      end else if (32'(rcl_alloc_index) != return_order.pop_front()) begin
+        fail($sformatf("allocated index %0d out of return order", rcl_alloc_index));
       end
       handed[rcl_alloc_index] = 0;
       pool.push_back(32'(rcl_alloc_index));
@@ -386,7 +418,8 @@ module jf_reclaim_tb;
     clear_model();
     rst_n = 1'b1;
     #1;
-    if (rcl_alloc_valid || rcl_qop_valid || rcl_head_rd_valid || rcl_walk_rd_valid) begin
+    if (rcl_alloc_valid || rcl_qop_valid || rcl_head_rd_valid || rcl_walk_rd_valid ||
+        rcl_back_rd_valid) begin
       fail("outputs valid right after reset");
     end
   endtask
@@ -439,10 +472,10 @@ module jf_reclaim_tb;
     burst_cycles = busy_cycles;
     drain();
 
-    $display("seed %0d, %0d records walked, walk reads in %0d of %0d cycles with a walk due",
+    $display("seed %0d, %0d records walked, returns in %0d of %0d cycles with a walk due",
              seed, records_done, burst_reads, burst_cycles);
     if (burst_cycles == 0 || burst_reads * 100 < burst_cycles * 95) begin
-      fail("walker below 0.95 reads per cycle on back-to-back records");
+      fail("walker below 0.95 returns per cycle on back-to-back records");
     end
     if (records_done < 100) fail("fewer than 100 records walked");
     if (errors == 0) $display("PASS jf_reclaim seed %0d", seed);

@@ -18,9 +18,15 @@ module jf_reclaim_chk (
     record_size,
     walk_left,
     walking,
+    walk_last,
     walk_count,
-    fetch_valid,
+    from_head,
+    from_tail,
+    forward_turn,
     walk_index,
+    rcl_head_rd_valid,
+    rcl_walk_rd_valid,
+    rcl_back_rd_valid,
     recheck_push,
     recheck_full,
     rcl_qop_valid,
@@ -53,9 +59,15 @@ module jf_reclaim_chk (
   input logic [ JF_COUNT_W-1:0] record_size;
   input logic [ JF_COUNT_W-1:0] walk_left;
   input logic                   walking;
+  input logic                   walk_last;
   input logic [ JF_COUNT_W-1:0] walk_count;
-  input logic                   fetch_valid;
+  input logic                   from_head;
+  input logic                   from_tail;
+  input logic                   forward_turn;
   input logic [ JF_INDEX_W-1:0] walk_index;
+  input logic                   rcl_head_rd_valid;
+  input logic                   rcl_walk_rd_valid;
+  input logic                   rcl_back_rd_valid;
   input logic                   recheck_push;
   input logic                   recheck_full;
   input logic                   rcl_qop_valid;
@@ -98,7 +110,7 @@ module jf_reclaim_chk (
 
   a_free_list_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !fetch_valid || (rcl_free_count < JF_DCOUNT_W'(JF_DESCS)));
+      !walking || (rcl_free_count < JF_DCOUNT_W'(JF_DESCS)));
 
   a_recheck_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,13 +119,65 @@ module jf_reclaim_chk (
   a_record_start_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) !record_start || record_size != '0);
 
+  // A record starts in the cycle of the last return before it at the earliest
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !record_start || walk_left == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !record_start || walk_left <= JF_COUNT_W'(1));
 
-  // Flags kept beside their counts, so the head table and walker copy reads
+  // Flags kept beside their counts, so the head table and walker reads
   // start from registers
   a_walking_flag :
   assert property (@(posedge clk) disable iff (!rst_n) walking == (walk_left != '0));
+
+  a_last_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_last == (walk_left == JF_COUNT_W'(1)));
+
+  // ==========================================================================
+  // Walk schedule
+  // ==========================================================================
+
+  // Position in the walk: 1 for the head, 2 for the tail, then alternately a
+  // forward and a backward entry
+  logic [JF_COUNT_W-1:0] walk_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_step <= '0;
+    else if (record_start) walk_step <= JF_COUNT_W'(1);
+    else if (walking) walk_step <= walk_step + 1'b1;
+  end
+
+  a_head_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !walking || from_head == (walk_step == 1));
+
+  a_tail_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !walking || from_tail == (walk_step == 2));
+
+  a_turn_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !walking || forward_turn == walk_step[0]);
+
+  // A chain reads only when a later return needs it, one read per cycle at most
+  a_walk_read_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcl_walk_rd_valid == (walking && !walk_step[0] && walk_step < walk_count));
+
+  a_back_read_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcl_back_rd_valid == (walking && walk_step[0] && walk_step != 1 && walk_step < walk_count));
+
+  a_one_chain_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rcl_walk_rd_valid && rcl_back_rd_valid));
+
+  // Every return comes from a read issued two cycles after the one before it
+  // on the same chain, or from the head table read or the tail register
+  a_forward_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walking && forward_turn && !from_head) || $past(rcl_walk_rd_valid));
+
+  a_backward_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walking && !forward_turn && !from_tail) || $past(rcl_back_rd_valid));
+
+  a_head_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !(walking && from_head) || $past(rcl_head_rd_valid));
 
   a_passed_flag :
   assert property (@(posedge clk) disable iff (!rst_n) passed_any == (passed_records != '0));
@@ -126,12 +190,12 @@ module jf_reclaim_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) returned <= '0;
-    else if (fetch_valid) returned <= recheck_push ? '0 : returned + 1'b1;
+    else if (walking) returned <= recheck_push ? '0 : returned + 1'b1;
   end
 
   a_record_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !recheck_push || (fetch_valid && returned + 1'b1 == walk_count));
+      !recheck_push || (walking && returned + 1'b1 == walk_count));
 
   // ==========================================================================
   // Nothing returned twice, nothing allocated that was not returned
@@ -144,12 +208,12 @@ module jf_reclaim_chk (
       for (int i = 0; i < JF_DESCS; i++) on_list[i] <= 1'b0;
     end else begin
       if (alloc_take) on_list[rcl_alloc_index] <= 1'b0;
-      if (fetch_valid) on_list[walk_index] <= 1'b1;
+      if (walking) on_list[walk_index] <= 1'b1;
     end
   end
 
   a_return_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !fetch_valid || !on_list[walk_index]);
+  assert property (@(posedge clk) disable iff (!rst_n) !walking || !on_list[walk_index]);
 
   a_alloc_listed :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc_take || on_list[rcl_alloc_index]);
@@ -193,9 +257,15 @@ bind jf_reclaim jf_reclaim_chk u_reclaim_chk (
     .record_size       (record_size),
     .walk_left         (walk_left),
     .walking           (walking),
+    .walk_last         (walk_last),
     .walk_count        (walk_count),
-    .fetch_valid       (fetch_valid),
+    .from_head         (from_head),
+    .from_tail         (from_tail),
+    .forward_turn      (forward_turn),
     .walk_index        (walk_index),
+    .rcl_head_rd_valid (rcl_head_rd_valid),
+    .rcl_walk_rd_valid (rcl_walk_rd_valid),
+    .rcl_back_rd_valid (rcl_back_rd_valid),
     .recheck_push      (recheck_push),
     .recheck_full      (recheck_full),
     .rcl_qop_valid     (rcl_qop_valid),
