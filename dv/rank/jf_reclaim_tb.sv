@@ -124,6 +124,13 @@ module jf_reclaim_tb;
   record_t walk_cur;
   int unsigned return_order[$];
 
+  // Lengths drawn ahead of the random ones, and the starts that follow an
+  // even walk of 4 or more in the cycle of its last return, where the tail of
+  // the new record and the last backward read meet on one register
+  int unsigned forced_lengths[$];
+  int unsigned ended_count = 0;
+  longint even_handoffs = 0;
+
   function automatic void fail(string what);
     errors++;
     if (errors <= 20) $display("ERROR %0t: %s", $time, what);
@@ -175,7 +182,8 @@ module jf_reclaim_tb;
   function automatic int unsigned pick_length();
     int unsigned r = $urandom_range(99);
     int unsigned n;
-    if (r < 30) n = 1;
+    if (forced_lengths.size() > 0) n = forced_lengths.pop_front();
+    else if (r < 30) n = 1;
     else if (r < 50) n = $urandom_range(4, 2);
     else if (r < 90) n = $urandom_range(max_list, 1);
     else n = $urandom_range(MAX_LIST, 1);
@@ -294,6 +302,7 @@ module jf_reclaim_tb;
 
     // Walk: one return per cycle in the n cycles after the head read, and each
     // chain read only where a later return needs it
+    ended_count = 0;
     if (walk_active) begin
       int unsigned k = walk_step + 1;
       int unsigned n = walk_cur.count;
@@ -313,7 +322,10 @@ module jf_reclaim_tb;
       end else if (want_backward && rcl_back_rd_index !== JF_INDEX_W'(walk_cur.list[n-(k-1)/2])) begin
         fail($sformatf("back read %0d, expected %0d", rcl_back_rd_index, walk_cur.list[n-(k-1)/2]));
       end
-      if (k == n) walk_active = 0;
+      if (k == n) begin
+        walk_active = 0;
+        ended_count = n;
+      end
     end else if (rcl_walk_rd_valid || rcl_back_rd_valid) begin
       fail("walker read outside a list");
     end
@@ -330,6 +342,7 @@ module jf_reclaim_tb;
           fail($sformatf("head read of queue %0d, expected %0d", rcl_head_rd_queue, walk_cur.queue));
         end
         if (!head_ready[walk_cur.queue]) fail("head read before the head arrival issued");
+        if (ended_count >= 4 && ended_count % 2 == 0 && walk_cur.count >= 2) even_handoffs++;
         walk_active = 1;
         walk_step = 0;
       end
@@ -471,6 +484,28 @@ module jf_reclaim_tb;
     burst_reads = walk_cycles;
     burst_cycles = busy_cycles;
     drain();
+
+    // Back-to-back records in length pairs (4, 2), (4, 3), (6, 2), (4, 4) and
+    // (6, 3), each started in the cycle of the last return before it
+    flush_rate = 100;
+    max_list = 8;
+    for (int i = 0; i < 40; i++) begin
+      forced_lengths.push_back(4);
+      forced_lengths.push_back(2);
+      forced_lengths.push_back(4);
+      forced_lengths.push_back(3);
+      forced_lengths.push_back(6);
+      forced_lengths.push_back(2);
+      forced_lengths.push_back(4);
+      forced_lengths.push_back(4);
+      forced_lengths.push_back(6);
+      forced_lengths.push_back(3);
+    end
+    run_cycles(3000);
+    forced_lengths.delete();
+    drain();
+    $display("seed %0d, %0d starts right after an even walk of 4 or more", seed, even_handoffs);
+    if (even_handoffs < 20) fail("fewer than 20 starts right after an even walk of 4 or more");
 
     $display("seed %0d, %0d records walked, returns in %0d of %0d cycles with a walk due",
              seed, records_done, burst_reads, burst_cycles);

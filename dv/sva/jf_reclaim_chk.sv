@@ -16,6 +16,7 @@ module jf_reclaim_chk (
     record_count,
     record_start,
     record_size,
+    record_tail,
     walk_left,
     walking,
     walk_last,
@@ -57,6 +58,7 @@ module jf_reclaim_chk (
   input logic [  JF_QUEUE_AW:0] record_count;
   input logic                   record_start;
   input logic [ JF_COUNT_W-1:0] record_size;
+  input logic [ JF_INDEX_W-1:0] record_tail;
   input logic [ JF_COUNT_W-1:0] walk_left;
   input logic                   walking;
   input logic                   walk_last;
@@ -176,6 +178,18 @@ module jf_reclaim_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(walking && !forward_turn && !from_tail) || $past(rcl_back_rd_valid));
 
+  // The tail of the record, not a backward read of the walk before it, is the
+  // second return
+  logic [JF_INDEX_W-1:0] started_tail;
+
+  always_ff @(posedge clk) begin
+    if (record_start) started_tail <= record_tail;
+  end
+
+  a_tail_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(walking && from_tail) || walk_index == started_tail);
+
   a_head_data :
   assert property (@(posedge clk) disable iff (!rst_n) !(walking && from_head) || $past(rcl_head_rd_valid));
 
@@ -255,6 +269,7 @@ bind jf_reclaim jf_reclaim_chk u_reclaim_chk (
     .record_count      (record_count),
     .record_start      (walk_start),
     .record_size       (record_size),
+    .record_tail       (record_tail),
     .walk_left         (walk_left),
     .walking           (walking),
     .walk_last         (walk_last),
