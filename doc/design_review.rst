@@ -225,3 +225,40 @@ waiting head arrival, a flush of the root's queue with its pop in flight, and
 a policy change on a drained tree, and found that each held. They are run by
 pp3_srpt_same_queue_pops, corner_enq_last_pop, pp4_srpt_stale_replace,
 pp5_srpt_flush_root and pp6_srpt_policy_change.
+
+8 Review of the registered walker
+=================================
+
+The walker's reads were registered for the layout at full size, which made
+it follow each list from both ends, added the previous-index array and the
+tail field of the flush record, and changed the order in which a list is
+returned. A reviewer who had no part in the change worked from the
+requirements and the changed plan only. The findings are listed below.
+
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  A walk of 4 entries ends on a backward       serious  The start of a record loads the backward   reclaim_small, reclaim_full
+   return in the cycle in which the next                 register with priority, because the last   (length pairs (4, 2), (4, 3),
+   record starts. If the data of that return             return of a walk needs no further read.    (6, 2), (4, 4) and (6, 3) started
+   wins the backward register over the tail                                                         in the cycle of the last return,
+   of the new record, the new record returns                                                        return and allocation order), with
+   an entry of the old list a second time in                                                        ``a_tail_data`` and
+   place of its tail, the tail is never                                                             ``a_return_unique`` of
+   returned, and the counts stay balanced                                                           ``jf_reclaim_chk``
+2  The plan gave the added macros without their minor    Given in the microarchitecture document    ``make elab`` (2,074 macros)
+   area, and the walker paragraph and the macro          (sections 5.3 and 7.2).
+   tables of the microarchitecture document
+   no longer held
+== ============================================ ======== ========================================== ===================================
+
+The reviewer also worked through lists of 1 to 6 entries, pops decided in the
+cycle before and in the cycle of the disable commit, an enqueue fixed up in
+E5 behind a popped last descriptor, the reuse of freed entries whose previous
+index is stale, the write port of the walker free list and a full record
+FIFO, and found that each held. The tail of a flush record is the same E4
+tail that a beat of the queue in E4 links behind. These cases are run by
+reclaim_small, qm_small (flush tail and previous indices against the queue
+manager model), dr06_disable_race, corner_flush_root and
+dr08_walker_progress. The look-ahead reads of the payload and the next word
+were left as they are (microarchitecture document, section 5.2).

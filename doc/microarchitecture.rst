@@ -15,9 +15,9 @@ needs them. The units are listed below.
 Prefix    Module        Owns
 ========= ============= ========================================================
 qm\_      jf_qm         enqueue pipeline, response FIFO, payload and next-word
-                        arrays (pop copy and walker copy), pop-filled free list,
-                        never-used counter, per-queue configuration, enqueue-side
-                        queue state
+                        arrays (pop copy and walker copy), previous-index walker
+                        array, pop-filled free list, never-used counter,
+                        per-queue configuration, enqueue-side queue state
 rank\_    jf_rank       per-queue policy state (last finish, last round), wide
                         rank computation, global and SP class windows
 aft\_     jf_aft        push FIFO, look-ahead reads, pop decision, op issue,
@@ -259,6 +259,15 @@ tracker uses in the same cycle (section 3). The enqueue replica is written
 from that register, one cycle after the commit. A stale pop changes only the
 dropped count.
 
+The payload and next-word reads of ``jf_qm`` take their address from
+``aft_la_index`` without a register, because the candidate of a pop is known
+only in the cycle before its decision (section 4). At full size that address
+reaches 384 macros. Its select is formed from registers, and the second entry
+of the tree still sits behind a 16-bit compare in ``jf_tree``. Registering the
+address would move the decision by a cycle or need the tree to offer its
+candidates a cycle earlier, so the path is left as it is and is listed among
+the known issues, together with the look-ahead reads of ``jf_aft``.
+
 5.3 Reclaim
 -----------
 
@@ -270,12 +279,16 @@ Signal             From   W    Meaning
 qm_flush_valid     qm     1    flush record at a disable commit (snapshot above zero)
 qm_flush_queue     qm     14
 qm_flush_count     qm     16   snapshot
+qm_flush_tail      qm     15   tail index of the queue at the disable commit
 rcl_head_rd_valid  rcl    1    head table read
 rcl_head_rd_queue  rcl    14
 aft_head_rd_index  aft    15   head index, the cycle after the read
 rcl_walk_rd_valid  rcl    1    walker copy read
 rcl_walk_rd_index  rcl    15
 qm_walk_next_index qm     15   next index, the cycle after the read
+rcl_back_rd_valid  rcl    1    previous-index array read
+rcl_back_rd_index  rcl    15
+qm_walk_prev_index qm     15   previous index, the cycle after the read
 rcl_alloc_valid    rcl    1    walker free list offers an index
 rcl_alloc_index    rcl    15
 qm_rcl_alloc_ready qm     1    qm takes it in this cycle
@@ -296,12 +309,39 @@ applies a held enable, and reports the snapshot to the drop counters, so those
 counters have one update source.
 
 The head table read is decoded from registers only: the walker busy flag, the
-flag that a record has passed its stamp, the head of the record buffer, the
-recheck FIFO level and the flag of the last fetch of a walk. The walker copy
-read address is the index returned by the previous read, so the list is
-followed at one entry per cycle. That path runs from the read data of the
-head table or the walker copy to the walker copy read address within one
-cycle and cannot be registered without halving the walk rate.
+flag of its last return, the flag that a record has passed its stamp, the
+head of the record buffer and the recheck FIFO level.
+
+Every walker read takes its address from a register, and every read returns
+into a register, because at full size the head table, the two walker arrays
+and the free list are macros spread over the die. A chase through one array
+then takes two cycles a step, so the walker follows each list from both ends
+at once. The forward chain starts at the head from the head table and reads
+the walker copy of the next indices. The backward chain starts at the tail
+from the flush record and reads the previous-index array, which the E4 link
+writes at the new entry with the old tail. The two chains take turns, so a
+list of *n* entries is returned at one entry per cycle in the *n* cycles after
+the head table read, in the order given below. The next record may start in
+the cycle of the last return. An even walk of four or more entries ends on a
+backward return, whose data would also load the backward register in that
+cycle, so the tail of the starting record takes priority there.
+
+======================== ======================== ===========================
+Cycle after the head     Entry returned           Read issued in that cycle
+read                     (position, head is 0)    while a return follows
+======================== ======================== ===========================
+1                        0, head table data       none
+2                        *n* - 1, tail register   next index of entry 0
+*k* odd, 3 or more       (*k* - 1) / 2            previous index of entry
+                                                  *n* - (*k* - 1) / 2
+*k* even, 4 or more      *n* - *k* / 2            next index of entry
+                                                  *k* / 2 - 1
+======================== ======================== ===========================
+
+The arrays need no forwarding, because every link of a flushed list commits at
+or before the disable and the walk starts at least two cycles later. The
+walker never reads the next index of the tail or the previous index of the
+head, which may name an entry that has been popped and reused.
 
 5.4 Registers
 -------------
@@ -492,8 +532,10 @@ column gives the macros that the array would take with one entry per row.
 Every macro is a ``fakeregfile_128x64`` except the ten ``fakeregfile_32x46``
 of tree level 3. The counts were taken at commit 16aef3d by Yosys from the
 full build with ``JF_ASAP7_MACROS``, read as ``make elab`` reads it, with the
-macro instances listed by name. Their sum is the macro count of
-``build/elab/full.stat`` from ``make elab`` at the same commit.
+macro instances listed by name. The previous-index array and the tail field
+of the flush records were added at commit 21d4c6b, and the sum of the table,
+2,074, is the macro count of ``build/elab/full.stat`` from ``make elab`` at
+that commit.
 
 =================================== ====== ============ ========= ===== ======= ===========
 Array                               Unit   Entries      Bits      Lanes Macros  One per row
@@ -501,6 +543,7 @@ Array                               Unit   Entries      Bits      Lanes Macros  
 payload                             qm     32,768       30        2     128     256
 next words, pop copy                qm     32,768       56        1     256     256
 next words, walker copy             qm     32,768       15        4     64      256
+previous indices, walker copy       qm     32,768       15        4     64      256
 pop-filled free list                qm     32,768       15        4     64      256
 configuration                       qm     16,384       53        1     128     128
 enqueue state                       qm     16,384       62        1     128     128
@@ -510,7 +553,7 @@ dequeue state                       aft    16,384       44        1     128     
 dequeue replica                     aft    16,384       44        1     128     128
 head table                          aft    16,384       15        4     32      128
 head mark                           aft    16,384       24        2     64      128
-flush records                       rcl    16,384       30        2     64      128
+flush records                       rcl    16,384       45        1     128     128
 walker free list                    rcl    32,768       15        4     64      256
 drop and pop counters, with copies  regs   4 x 8,192    64        1     4 x 64  4 x 64
 tree levels 3 to 6, nodes and heads tree   64 to 4,096  per level 1     186     186
@@ -518,19 +561,19 @@ tree levels 3 to 6, nodes and heads tree   64 to 4,096  per level 1     186     
 
 The macros of each unit are listed below, summed from the table above. With
 the Liberty areas of 275.188 um2 (128x64) and 82.413 um2 (32x46), packing
-lowers the macro area of the block from 788,963 um2 to 533,588 um2.
+lowers the macro area of the block from 859,411 um2 to 568,812 um2.
 
 =========== ======= ===========
 Unit        Macros  One per row
 =========== ======= ===========
-jf_qm       768     1,280
+jf_qm       832     1,536
 jf_rank     128     128
 jf_aft      480     640
 jf_tree     186     186
-jf_reclaim  128     384
+jf_reclaim  192     384
 jf_regs     256     256
 jf_deq      0       0
-total       1,946   2,874
+total       2,074   3,130
 =========== ======= ===========
 
 7.3 RAM FIFOs
@@ -545,7 +588,7 @@ with the one-cycle read latency. A write goes straight into the buffer while
 the RAM part is empty and the buffer has room, and into the RAM otherwise.
 
 The walker free list registers each returned index before its RAM, because
-the index is read from the head table or the walker copy in the same cycle.
+the index is read from the head table or a walker array in the same cycle.
 The count includes that register, so an index read in cycle *c* is counted
 from cycle *c* + 2. The pop-filled free list of ``jf_qm`` fills its four
 prefetch registers from its RAM in the same way. Its RAM controls depend on

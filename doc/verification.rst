@@ -797,7 +797,12 @@ rank_small         small  seed 2        the same
 reclaim_full       full   seed 1        ``jf_reclaim`` against a model of the
                                         store, the head table and the push FIFO,
                                         with backpressure, a reset under
-                                        traffic, deep lists and the walk rate
+                                        traffic, deep lists and the walk rate.
+                                        Every cycle of a walk is checked
+                                        against the return order and the read
+                                        schedule of both chains, and the free
+                                        list must hand out the entries in that
+                                        order
 reclaim_small      small  seed 2        the same
 regs_full          full   seed 1, 3     ``jf_regs`` against the register model
                           episodes      (``dv/regs/jf_regs_model.h``), with
@@ -1069,7 +1074,7 @@ points
 EDF miss rate above a work-conserving EDF  none        2.4       fidelity_edf
 wire, points
 longest run of WFQ queue A against B       3           1         sr2_wfq_alternate
-walk of 1,988 entries at 0.999 pops per    none        1,999     dr08_walker_progress
+walk of 1,988 entries at 0.999 pops per    none        1,998     dr08_walker_progress
 cycle, cycles
 per-queue access under full traffic,       24          10        dr14_reg_under_traffic
 cycles
@@ -1092,6 +1097,8 @@ a cycle of the window has no pop, and print the share as a
 ``same_path_share`` ``METRIC`` line. At commit faf123b they failed only below
 0.995 pops per cycle. Rows marked (2) were measured at commit 01e24f3 by the
 tree testbench (``make build/results/tree_full.result``), section 4.7.2.
+The walk row was measured again at commit 21d4c6b, where the walker follows
+each list from both ends, with ``make test``.
 
 The ``sp_priority_inversions`` line of ``fidelity_sp`` also gives the pops
 that had an entry of another class visible (``pops_with_other_classes``).
