@@ -1388,6 +1388,11 @@ of them was hit. On the earlier RTL of commit 648f001 the second pair gave
 point of section 5 was reached. In the ``.ci/run`` of commit aa342ac the
 first pair gave 1,540 of 1,540 lines and 766 of 766 branches, and every cover
 point was reached again. The second pair was not measured there.
+With the two-ended walker, ``make coverage JOBS=2 VERILATOR_JOBS=2`` at
+commit bd260e3 gave 1,553 of 1,553 lines and 772 of 772 branches for the first
+pair, 117 lines and 48 branches of them in the reclaim unit and 386 lines and
+156 branches in the queue manager, and every cover point was reached. The
+second pair was not measured there.
 
 A few points are reached by unit tests only. The register testbench holds a
 per-queue read while a per-queue write takes the port, and the other way
@@ -1585,6 +1590,14 @@ loaded machine, including the six clean runs. The whole target ran in the
 and the SP mode copies of the tree had moved into modules of their own: all
 39 rows found their lines, 37 were killed and 2 waived, in 13 minutes 27
 seconds.
+
+When the walker came to follow each list from both ends, the walk counter of
+M17 moved into a wider column, so its old and new text gained two spaces and
+its fault stayed the same. Seven other rows of the queue manager and the walker
+moved to other lines. ``run.py --only`` with the 13 rows of ``jf_qm`` and
+``jf_reclaim`` at commit bd260e3 found every line, and 11 were killed and
+M05 and M37 survived as waived, in 23 minutes with one job on a loaded
+machine.
 
 11 Formal proofs
 ================
@@ -1785,6 +1798,9 @@ JOBS=8`` under the same load limit, beside one place-and-route run, two
 syntheses and a gate-level run, every job passed, the target took 20 min
 15 s, and the longest jobs were tree_deep_cover_host (149 s) and
 tree_preload_sp (139 s).
+With the two-ended walker, ``make formal JOBS=2`` at commit bd260e3 passed
+all 30 jobs beside two place-and-route runs, coverage and the mutants of the
+two units, at a load average of 12 to 22.
 
 The time limit is wall time, so a job that shares its core with other
 processes reaches it sooner. In one ``make formal JOBS=4`` run at commit
