@@ -32,19 +32,11 @@ module jf_rank (
     rank_high_w,
     rank_sp_rb,
     rank_sp_rh,
-    rank_sp_empty,
-    rank_base_new,
-    rank_base_old,
-    rank_base_pick_old,
-    rank_high_new,
-    rank_high_old,
-    rank_high_pick_old,
-    rank_sp_rb_new,
-    rank_sp_rb_old,
-    rank_sp_rb_pick_old,
-    rank_sp_rh_new,
-    rank_sp_rh_old,
-    rank_sp_rh_pick_old,
+    rank_base_q,
+    rank_high_q,
+    rank_sp_rb_q,
+    rank_sp_rh_q,
+    rank_sp_empty_q,
     rank_init_done
 );
 
@@ -82,24 +74,18 @@ module jf_rank (
   input  wire                            tree_empty;
   input  wire [JF_WKEY_W-1:0]            aft_enter_wkey;
 
-  // Window registers
+  // Window in force
   output wire [JF_WKEY_W-1:0]            rank_base_w;
   output wire [JF_WKEY_W-1:0]            rank_high_w;
   output wire [8*JF_WROUND_W-1:0]        rank_sp_rb;
   output wire [8*JF_WROUND_W-1:0]        rank_sp_rh;
-  output wire [7:0]                      rank_sp_empty;
-  output wire [JF_WKEY_W-1:0]            rank_base_new;
-  output wire [JF_WKEY_W-1:0]            rank_base_old;
-  output wire                            rank_base_pick_old;
-  output wire [JF_WKEY_W-1:0]            rank_high_new;
-  output wire [JF_WKEY_W-1:0]            rank_high_old;
-  output wire                            rank_high_pick_old;
-  output wire [8*JF_WROUND_W-1:0]        rank_sp_rb_new;
-  output wire [8*JF_WROUND_W-1:0]        rank_sp_rb_old;
-  output wire [7:0]                      rank_sp_rb_pick_old;
-  output wire [8*JF_WROUND_W-1:0]        rank_sp_rh_new;
-  output wire [8*JF_WROUND_W-1:0]        rank_sp_rh_old;
-  output wire [7:0]                      rank_sp_rh_pick_old;
+
+  // Window registers
+  output wire [JF_WKEY_W-1:0]            rank_base_q;
+  output wire [JF_WKEY_W-1:0]            rank_high_q;
+  output wire [8*JF_WROUND_W-1:0]        rank_sp_rb_q;
+  output wire [8*JF_WROUND_W-1:0]        rank_sp_rh_q;
+  output wire [7:0]                      rank_sp_empty_q;
   output wire                            rank_init_done;
 // verilog_format: on
 
@@ -114,8 +100,46 @@ module jf_rank (
   localparam [JF_QUEUE_AW-1:0] LAST_QUEUE = {JF_QUEUE_AW{1'b1}};
   // verilog_format: on
 
-  wire sp_mode = (regs_policy == JF_POL_SP);
-  wire wfq_mode = (regs_policy == JF_POL_WFQ);
+  wire                  sp_mode = (regs_policy == JF_POL_SP);
+  wire                  wfq_mode = (regs_policy == JF_POL_WFQ);
+
+  // ==========================================================================
+  // Observed operation
+  // ==========================================================================
+
+  // Every tree and op input is registered before the window logic, which
+  // then follows the tree one cycle late. aft_enter_wkey is already a
+  // register of the tracker and lines up with these.
+  reg                   tree_op_valid_q;
+  reg                   tree_op_ready_q;
+  reg  [   JF_OP_W-1:0] tree_op_kind_q;
+  reg  [JF_ENTRY_W-1:0] tree_pop_entry_q;
+  reg  [JF_ENTRY_W-1:0] tree_first_entry_q;
+  reg                   tree_first_young_q;
+  reg                   tree_empty_q;
+  reg                   sp_mode_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_op_valid_q    <= 1'b0;
+      tree_op_ready_q    <= 1'b0;
+      tree_op_kind_q     <= JF_OP_NONE;
+      tree_pop_entry_q   <= {JF_ENTRY_W{1'b0}};
+      tree_first_entry_q <= {JF_ENTRY_W{1'b0}};
+      tree_first_young_q <= 1'b0;
+      tree_empty_q       <= 1'b1;
+      sp_mode_q          <= 1'b0;
+    end else begin
+      tree_op_valid_q    <= tree_op_valid;
+      tree_op_ready_q    <= tree_op_ready;
+      tree_op_kind_q     <= tree_op_kind;
+      tree_pop_entry_q   <= tree_pop_entry;
+      tree_first_entry_q <= tree_first_entry;
+      tree_first_young_q <= tree_first_young;
+      tree_empty_q       <= tree_empty;
+      sp_mode_q          <= sp_mode;
+    end
+  end
 
   // ==========================================================================
   // Key windows
@@ -124,33 +148,25 @@ module jf_rank (
   jf_rank_window u_window (
       .clk             (clk),
       .rst_n           (rst_n),
-      .sp_mode         (sp_mode),
-      .tree_op_valid   (tree_op_valid),
-      .tree_op_ready   (tree_op_ready),
-      .tree_op_kind    (tree_op_kind),
-      .tree_pop_entry  (tree_pop_entry),
+      .sp_mode         (sp_mode_q),
+      .tree_op_valid   (tree_op_valid_q),
+      .tree_op_ready   (tree_op_ready_q),
+      .tree_op_kind    (tree_op_kind_q),
+      .tree_pop_entry  (tree_pop_entry_q),
       .tree_first_valid(tree_first_valid),
-      .tree_first_entry(tree_first_entry),
-      .tree_first_young(tree_first_young),
-      .tree_empty      (tree_empty),
+      .tree_first_entry(tree_first_entry_q),
+      .tree_first_young(tree_first_young_q),
+      .tree_empty      (tree_empty_q),
       .enter_wkey      (aft_enter_wkey),
       .base_w          (rank_base_w),
       .high_w          (rank_high_w),
       .sp_rb           (rank_sp_rb),
       .sp_rh           (rank_sp_rh),
-      .sp_empty        (rank_sp_empty),
-      .base_new_w      (rank_base_new),
-      .base_old_w      (rank_base_old),
-      .base_pick_old   (rank_base_pick_old),
-      .high_new_w      (rank_high_new),
-      .high_old_w      (rank_high_old),
-      .high_pick_old   (rank_high_pick_old),
-      .sp_rb_new       (rank_sp_rb_new),
-      .sp_rb_old       (rank_sp_rb_old),
-      .sp_rb_pick_old  (rank_sp_rb_pick_old),
-      .sp_rh_new       (rank_sp_rh_new),
-      .sp_rh_old       (rank_sp_rh_old),
-      .sp_rh_pick_old  (rank_sp_rh_pick_old)
+      .base_q          (rank_base_q),
+      .high_q          (rank_high_q),
+      .sp_rb_q         (rank_sp_rb_q),
+      .sp_rh_q         (rank_sp_rh_q),
+      .sp_empty_q      (rank_sp_empty_q)
   );
 
   // ==========================================================================

@@ -6,19 +6,14 @@ module jf_rank_clamp (
     policy,
     wkey,
     tree_empty,
-    sp_empty,
-    base_new_w,
-    base_old_w,
-    base_pick_old,
-    high_new_w,
-    high_old_w,
-    high_pick_old,
-    sp_rb_new,
-    sp_rb_old,
-    sp_rb_pick_old,
-    sp_rh_new,
-    sp_rh_old,
-    sp_rh_pick_old,
+    base_q,
+    high_q,
+    sp_rb_q,
+    sp_rh_q,
+    sp_empty_q,
+    enter_valid_q,
+    enter_fresh_q,
+    enter_wkey_q,
     key,
     raw_key,
     clamp,
@@ -32,35 +27,32 @@ module jf_rank_clamp (
   input  wire [JF_POLICY_W-1:0]          policy;
   input  wire [JF_WKEY_W-1:0]            wkey;
   input  wire                            tree_empty;
-  input  wire [7:0]                      sp_empty;
-  input  wire [JF_WKEY_W-1:0]            base_new_w;
-  input  wire [JF_WKEY_W-1:0]            base_old_w;
-  input  wire                            base_pick_old;
-  input  wire [JF_WKEY_W-1:0]            high_new_w;
-  input  wire [JF_WKEY_W-1:0]            high_old_w;
-  input  wire                            high_pick_old;
-  input  wire [8*JF_WROUND_W-1:0]        sp_rb_new;
-  input  wire [8*JF_WROUND_W-1:0]        sp_rb_old;
-  input  wire [7:0]                      sp_rb_pick_old;
-  input  wire [8*JF_WROUND_W-1:0]        sp_rh_new;
-  input  wire [8*JF_WROUND_W-1:0]        sp_rh_old;
-  input  wire [7:0]                      sp_rh_pick_old;
+
+  // Window registers of the rank engine
+  input  wire [JF_WKEY_W-1:0]            base_q;
+  input  wire [JF_WKEY_W-1:0]            high_q;
+  input  wire [8*JF_WROUND_W-1:0]        sp_rb_q;
+  input  wire [8*JF_WROUND_W-1:0]        sp_rh_q;
+  input  wire [7:0]                      sp_empty_q;
+
+  // Entry of the previous cycle, not yet in the window registers
+  input  wire                            enter_valid_q;
+  input  wire                            enter_fresh_q;
+  input  wire [JF_WKEY_W-1:0]            enter_wkey_q;
+
   output wire [JF_KEY_W-1:0]             key;
   output wire [JF_KEY_W-1:0]             raw_key;
   output wire [JF_CLAMP_W-1:0]           clamp;
   output wire [JF_WKEY_W-1:0]            wkey_clamped;
   // verilog_format: on
 
-  // The window registers keep each value as a pair and a pick between them,
-  // which needs a compare of its own. Each test below runs on both registers
-  // of a pair, as the sign of one sum with the span folded into a constant,
-  // and the pick only selects the sign bit, so it never waits for the picked
-  // value. A key that is below the window and more than 2^31 - span above
-  // its base also passes the test above, and the test below takes precedence.
-  // The window limits are formed from both registers of a pair too and
-  // picked last. The class bits of the clamped rank feed the SP class counts
-  // in the rank engine, and a carry chain behind the pick compare missed the
-  // clock there.
+  // The window in force is the rank engine's registers widened by the entry
+  // of the previous cycle. Which of the two bounds each limit is picked from
+  // registers alone, while the key arrives late, so every test runs against
+  // both candidates as the sign of one sum with the span folded into a
+  // constant, and the pick only selects sign bits and limits. A key below
+  // the window and more than 2^31 - span above its base also passes the test
+  // above, and the test below takes precedence.
 
   // verilog_format: off
   localparam [JF_WKEY_W-1:0]   SPAN        = JF_WINDOW_SPAN;
@@ -79,23 +71,27 @@ module jf_rank_clamp (
   // Global window
   // ==========================================================================
 
+  // Picks, from registers. An entry into an empty tree replaces both bounds.
+  wire global_entry = enter_valid_q && !sp_mode;
+  wire [JF_KEY_W-1:0] entry_from_base = enter_wkey_q[JF_KEY_W-1:0] - base_q[JF_KEY_W-1:0];
+  wire [JF_KEY_W-1:0] entry_from_high = enter_wkey_q[JF_KEY_W-1:0] - high_q[JF_KEY_W-1:0];
+  wire entry_raises = !entry_from_high[JF_KEY_W-1] && (entry_from_high != {JF_KEY_W{1'b0}});
+  wire base_from_entry = global_entry && (enter_fresh_q || entry_from_base[JF_KEY_W-1]);
+  wire high_from_entry = global_entry && (enter_fresh_q || entry_raises);
+
   // wkey - (high - span) and wkey - (base + span + 1)
-  wire [JF_WKEY_W-1:0] below_new_sum = wkey + ~high_new_w + BELOW_ADD;
-  wire [JF_WKEY_W-1:0] below_old_sum = wkey + ~high_old_w + BELOW_ADD;
-  wire [JF_WKEY_W-1:0] above_new_sum = wkey + ~base_new_w + ABOVE_ADD;
-  wire [JF_WKEY_W-1:0] above_old_sum = wkey + ~base_old_w + ABOVE_ADD;
+  wire [JF_WKEY_W-1:0] below_high_sum = wkey + ~high_q + BELOW_ADD;
+  wire [JF_WKEY_W-1:0] below_entry_sum = wkey + ~enter_wkey_q + BELOW_ADD;
+  wire [JF_WKEY_W-1:0] above_base_sum = wkey + ~base_q + ABOVE_ADD;
+  wire [JF_WKEY_W-1:0] above_entry_sum = wkey + ~enter_wkey_q + ABOVE_ADD;
 
   wire global_below = !tree_empty &&
-       (high_pick_old ? below_old_sum[JF_WKEY_W-1] : below_new_sum[JF_WKEY_W-1]);
+       (high_from_entry ? below_entry_sum[JF_WKEY_W-1] : below_high_sum[JF_WKEY_W-1]);
   wire global_above = !tree_empty && !global_below &&
-       !(base_pick_old ? above_old_sum[JF_WKEY_W-1] : above_new_sum[JF_WKEY_W-1]);
+       !(base_from_entry ? above_entry_sum[JF_WKEY_W-1] : above_base_sum[JF_WKEY_W-1]);
 
-  wire [JF_WKEY_W-1:0] floor_new = high_new_w - SPAN;
-  wire [JF_WKEY_W-1:0] floor_old = high_old_w - SPAN;
-  wire [JF_WKEY_W-1:0] ceiling_new = base_new_w + SPAN;
-  wire [JF_WKEY_W-1:0] ceiling_old = base_old_w + SPAN;
-  wire [JF_WKEY_W-1:0] window_low = high_pick_old ? floor_old : floor_new;
-  wire [JF_WKEY_W-1:0] window_high = base_pick_old ? ceiling_old : ceiling_new;
+  wire [JF_WKEY_W-1:0] window_low = high_from_entry ? enter_wkey_q - SPAN : high_q - SPAN;
+  wire [JF_WKEY_W-1:0] window_high = base_from_entry ? enter_wkey_q + SPAN : base_q + SPAN;
   wire [JF_WKEY_W-1:0] global_wkey = global_below ? window_low : global_above ? window_high : wkey;
 
   // ==========================================================================
@@ -105,61 +101,68 @@ module jf_rank_clamp (
   wire [JF_CLASS_W-1:0] sp_class = wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W];
   wire [JF_WROUND_W-1:0] sp_round = wkey[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W];
 
+  // Entry of the previous cycle against its own class's registers
+  wire sp_entry = enter_valid_q && sp_mode;
+  wire [JF_CLASS_W-1:0] entry_class = enter_wkey_q[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W];
+  wire [JF_WROUND_W-1:0] entry_round = enter_wkey_q[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W];
+  wire [JF_ROUND_W-1:0] entry_class_base = sp_rb_q[entry_class*JF_WROUND_W+:JF_ROUND_W];
+  wire [JF_ROUND_W-1:0] entry_class_high = sp_rh_q[entry_class*JF_WROUND_W+:JF_ROUND_W];
+  wire [JF_ROUND_W-1:0] entry_from_round_base = entry_round[JF_ROUND_W-1:0] - entry_class_base;
+  wire [JF_ROUND_W-1:0] entry_from_round_high = entry_round[JF_ROUND_W-1:0] - entry_class_high;
+  wire entry_lowers = entry_from_round_base[JF_ROUND_W-1];
+  wire entry_round_raises = !entry_from_round_high[JF_ROUND_W-1] &&
+       (entry_from_round_high != {JF_ROUND_W{1'b0}});
+
+  // round - (entry - span) and round - (entry + span + 1)
+  wire [JF_WROUND_W-1:0] round_below_entry = sp_round + ~entry_round + SP_BELOW_ADD;
+  wire [JF_WROUND_W-1:0] round_above_entry = sp_round + ~entry_round + SP_ABOVE_ADD;
+
   // The class of a next descriptor arrives with the RAM read, late in the
-  // cycle, and a pick arrives late from the rank engine's own compare. Every
-  // class therefore tests the round against both registers of its pairs and
-  // forms its limits ahead of either. A pick selects only its class's outcome
-  // bits, and the class selects the limits and the pick for them, so that no
-  // pick drives the fan-out of a limit ahead of the clamp outcome.
+  // cycle. Every class therefore tests the round and forms its limits ahead
+  // of the class select.
+  wire [CLASS_COUNT-1:0] class_empty;
   wire [CLASS_COUNT-1:0] round_below;
   wire [CLASS_COUNT-1:0] round_under_ceiling;
-  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_floor_new;
-  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_floor_old;
-  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_ceiling_new;
-  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_ceiling_old;
+  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_floor;
+  wire [CLASS_COUNT*JF_WROUND_W-1:0] round_ceiling;
 
   genvar class_index;
   generate
     for (class_index = 0; class_index < CLASS_COUNT; class_index = class_index + 1) begin : g_class
       localparam integer LSB = class_index * JF_WROUND_W;
 
-      wire [JF_WROUND_W-1:0] class_base_new = sp_rb_new[LSB+:JF_WROUND_W];
-      wire [JF_WROUND_W-1:0] class_base_old = sp_rb_old[LSB+:JF_WROUND_W];
-      wire [JF_WROUND_W-1:0] class_high_new = sp_rh_new[LSB+:JF_WROUND_W];
-      wire [JF_WROUND_W-1:0] class_high_old = sp_rh_old[LSB+:JF_WROUND_W];
+      wire [JF_WROUND_W-1:0] class_base = sp_rb_q[LSB+:JF_WROUND_W];
+      wire [JF_WROUND_W-1:0] class_high = sp_rh_q[LSB+:JF_WROUND_W];
+
+      wire entry_here = sp_entry && (entry_class == class_index);
+      wire fresh_here = entry_here && sp_empty_q[class_index];
+      wire base_pick_entry = fresh_here || (entry_here && entry_lowers);
+      wire high_pick_entry = fresh_here || (entry_here && entry_round_raises);
 
       // round - (high - span) and round - (base + span + 1)
-      wire [JF_WROUND_W-1:0] round_below_new = sp_round + ~class_high_new + SP_BELOW_ADD;
-      wire [JF_WROUND_W-1:0] round_below_old = sp_round + ~class_high_old + SP_BELOW_ADD;
-      wire [JF_WROUND_W-1:0] round_above_new = sp_round + ~class_base_new + SP_ABOVE_ADD;
-      wire [JF_WROUND_W-1:0] round_above_old = sp_round + ~class_base_old + SP_ABOVE_ADD;
+      wire [JF_WROUND_W-1:0] round_below_high = sp_round + ~class_high + SP_BELOW_ADD;
+      wire [JF_WROUND_W-1:0] round_above_base = sp_round + ~class_base + SP_ABOVE_ADD;
 
-      assign round_below[class_index] = sp_rh_pick_old[class_index] ?
-          round_below_old[JF_WROUND_W-1] : round_below_new[JF_WROUND_W-1];
-      assign round_under_ceiling[class_index] = sp_rb_pick_old[class_index] ?
-          round_above_old[JF_WROUND_W-1] : round_above_new[JF_WROUND_W-1];
+      assign class_empty[class_index] = sp_empty_q[class_index] && !entry_here;
+      assign round_below[class_index] = high_pick_entry ?
+          round_below_entry[JF_WROUND_W-1] : round_below_high[JF_WROUND_W-1];
+      assign round_under_ceiling[class_index] = base_pick_entry ?
+          round_above_entry[JF_WROUND_W-1] : round_above_base[JF_WROUND_W-1];
 
       // Limits
-      assign round_floor_new[LSB+:JF_WROUND_W] = class_high_new - SP_SPAN;
-      assign round_floor_old[LSB+:JF_WROUND_W] = class_high_old - SP_SPAN;
-      assign round_ceiling_new[LSB+:JF_WROUND_W] = class_base_new + SP_SPAN;
-      assign round_ceiling_old[LSB+:JF_WROUND_W] = class_base_old + SP_SPAN;
+      assign round_floor[LSB+:JF_WROUND_W] = high_pick_entry ? entry_round - SP_SPAN :
+          class_high - SP_SPAN;
+      assign round_ceiling[LSB+:JF_WROUND_W] = base_pick_entry ? entry_round + SP_SPAN :
+          class_base + SP_SPAN;
     end
   endgenerate
 
   // Outcome of the rank's class
-  wire class_empty = sp_empty[sp_class];
-  wire class_below = !class_empty && round_below[sp_class];
-  wire class_above = !class_empty && !class_below && !round_under_ceiling[sp_class];
+  wire class_below = !class_empty[sp_class] && round_below[sp_class];
+  wire class_above = !class_empty[sp_class] && !class_below && !round_under_ceiling[sp_class];
 
-  wire class_base_pick_old = sp_rb_pick_old[sp_class];
-  wire class_high_pick_old = sp_rh_pick_old[sp_class];
-  wire [JF_WROUND_W-1:0] round_low = class_high_pick_old ?
-      round_floor_old[sp_class*JF_WROUND_W+:JF_WROUND_W] :
-      round_floor_new[sp_class*JF_WROUND_W+:JF_WROUND_W];
-  wire [JF_WROUND_W-1:0] round_high = class_base_pick_old ?
-      round_ceiling_old[sp_class*JF_WROUND_W+:JF_WROUND_W] :
-      round_ceiling_new[sp_class*JF_WROUND_W+:JF_WROUND_W];
+  wire [JF_WROUND_W-1:0] round_low = round_floor[sp_class*JF_WROUND_W+:JF_WROUND_W];
+  wire [JF_WROUND_W-1:0] round_high = round_ceiling[sp_class*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WROUND_W-1:0] class_round = class_below ? round_low :
                                        class_above ? round_high : sp_round;
 

@@ -139,6 +139,7 @@ static uint32_t unwrap_round(uint32_t round_base, uint32_t round) {
 
 // One cycle of the tree as seen by the window rules
 struct Observation {
+  int policy;
   bool enter;
   bool take;
   bool tree_empty;
@@ -151,8 +152,37 @@ struct Observation {
 
 static uint64_t young_lowers = 0;
 
-static void window_update(Window &win, int policy, const Observation &o) {
-  if (policy != kSp) {
+// Window in force: the registers widened by the entry of the previous cycle,
+// which they take in only at the end of this one. Class counts here stand
+// for emptiness only.
+static Window window_in_force(const Window &win, const Observation &o) {
+  Window f = win;
+  if (!o.enter) return f;
+  if (o.policy != kSp) {
+    if (o.tree_empty) {
+      f.base = o.enter_wide;
+      f.high = o.enter_wide;
+    } else {
+      if (before32(o.enter_wide, win.base)) f.base = o.enter_wide;
+      if (before32(win.high, o.enter_wide)) f.high = o.enter_wide;
+    }
+    return f;
+  }
+  uint32_t k = o.enter_wide >> 29;
+  uint32_t r = o.enter_wide & kRoundMask;
+  if (win.n[k] == 0) {
+    f.rb[k] = r;
+    f.rh[k] = r;
+  } else {
+    if (before29(r, win.rb[k])) f.rb[k] = r;
+    if (before29(win.rh[k], r)) f.rh[k] = r;
+  }
+  f.n[k]++;
+  return f;
+}
+
+static void window_update(Window &win, const Observation &o, bool count = true) {
+  if (o.policy != kSp) {
     if (o.enter && o.tree_empty) {
       win.base = o.enter_wide;
       win.high = o.enter_wide;
@@ -175,7 +205,7 @@ static void window_update(Window &win, int policy, const Observation &o) {
     uint32_t y = o.root_key & 0x1FFF;
     if (o.root_young && o.pop_skipped_root && (o.root_key >> 13) == j && signed13(y - p) < 0) {
       p = y;
-      young_lowers++;
+      if (count) young_lowers++;
     }
     taken = unwrap_round(win.rb[j], p);
   }
@@ -300,6 +330,10 @@ struct Stats {
   uint64_t sp_young_lowers = 0;
   uint64_t replace_same_class = 0;
   uint64_t empty_enters = 0;
+  uint64_t probe_entries = 0;
+  uint64_t lag_clamps[2] = {};  // [sp]
+  uint64_t emptied_class_clamps = 0;
+  uint64_t same_key_clamps[2] = {};  // [sp]
   uint64_t resets = 0;
   uint64_t errors = 0;
 };
@@ -347,8 +381,10 @@ class Bench {
   uint64_t time_ns_ = 0;
   uint64_t seq_ = 0;
 
-  Window win_;
-  Window win_prev_;
+  Window win_;         // window registers
+  Window force_;       // window in force this cycle
+  Window force_prev_;  // window in force in the cycle before
+  Observation obs_prev_ = {};
   std::vector<QueueState> queues_;
   std::vector<TreeEntry> tree_;
   std::vector<uint32_t> recent_;
@@ -375,7 +411,9 @@ class Bench {
 
 void Bench::reset_model() {
   win_ = Window();
-  win_prev_ = Window();
+  force_ = Window();
+  force_prev_ = Window();
+  obs_prev_ = Observation{};
   queues_.assign(kQueues, QueueState());
   tree_.clear();
   recent_.clear();
@@ -437,7 +475,7 @@ Beat Bench::make_beat() {
   if (chance(50)) {
     // Host ranks at the window edges and across the 16-bit wrap
     static const int32_t kEdges[] = {-32768, -32767, -32766, -1, 0, 1, 32766, 32767};
-    b.hrank = (win_.base + kEdges[rnd(8)] + static_cast<int32_t>(rnd(3)) - 1) & 0xFFFF;
+    b.hrank = (force_.base + kEdges[rnd(8)] + static_cast<int32_t>(rnd(3)) - 1) & 0xFFFF;
   } else {
     b.hrank = rnd(65536);
   }
@@ -485,11 +523,11 @@ uint32_t Bench::pick_enter_wkey() {
     static const int32_t kEdges[] = {-4097, -4096, -4095, -4094, 0, 4094, 4095, 4096, 4097};
     int32_t offset;
     if (chance(40)) {
-      offset = kEdges[rnd(9)] + (chance(50) ? static_cast<int32_t>(win_.rh[k] - win_.rb[k]) : 0);
+      offset = kEdges[rnd(9)] + (chance(50) ? static_cast<int32_t>(force_.rh[k] - force_.rb[k]) : 0);
     } else {
       offset = static_cast<int32_t>(rnd(12000)) - 6000;
     }
-    uint32_t round = (win_.rb[k] + static_cast<uint32_t>(offset)) & kRoundMask;
+    uint32_t round = (force_.rb[k] + static_cast<uint32_t>(offset)) & kRoundMask;
     if (chance(2)) round = static_cast<uint32_t>(rng_()) & kRoundMask;
     return (k << 29) | round;
   }
@@ -502,14 +540,14 @@ uint32_t Bench::pick_enter_wkey() {
   uint32_t r = rnd(100);
   if (r < 3) return static_cast<uint32_t>(rng_());
   if (r < 40) {
-    uint32_t lo = win_.high - kSpan;
-    uint32_t hi = win_.base + kSpan;
+    uint32_t lo = force_.high - kSpan;
+    uint32_t hi = force_.base + kSpan;
     static const int32_t kNear[] = {-2, -1, 0, 1, 2};
     uint32_t edge = chance(50) ? lo : hi;
-    if (chance(20)) edge = win_.high;
+    if (chance(20)) edge = force_.high;
     return edge + kNear[rnd(5)];
   }
-  return win_.base + static_cast<uint32_t>(static_cast<int32_t>(rnd(110000)) - 40000);
+  return force_.base + static_cast<uint32_t>(static_cast<int32_t>(rnd(110000)) - 40000);
 }
 
 void Bench::drive_tree(bool drain) {
@@ -576,7 +614,7 @@ void Bench::drive_tree(bool drain) {
   top_->eval();
 
   // Clamp of the entering rank, checked whenever an entry is offered
-  ClampResult want = clamp_window(policy_, wkey, empty, win_);
+  ClampResult want = clamp_window(policy_, wkey, empty, force_);
   if (valid && enters) {
     stats.clamp_checks++;
     if (top_->enter_key != want.key) error("clamp key", top_->enter_key, want.key);
@@ -589,7 +627,20 @@ void Bench::drive_tree(bool drain) {
     }
   }
 
+  // Entries that a window which had already taken in the op of the cycle
+  // before would clamp otherwise
+  if (valid && enters && op_fire_) {
+    Window caught_up = win_;
+    window_update(caught_up, obs_prev_, false);
+    ClampResult caught = clamp_window(policy_, wkey, empty, caught_up);
+    if (caught.outcome != want.outcome) stats.lag_clamps[sp]++;
+    if (sp && want.outcome != kClampNone && caught_up.n[wkey >> 29] == 0) {
+      stats.emptied_class_clamps++;
+    }
+  }
+
   obs_ = Observation{};
+  obs_.policy = policy_;
   obs_.enter = op_fire_ && enters;
   obs_.take = op_fire_ && takes;
   obs_.tree_empty = empty;
@@ -605,9 +656,9 @@ void Bench::drive_tree(bool drain) {
     stats.clamps[sp][want.outcome]++;
     if (empty) stats.empty_enters++;
     if (!sp && !empty) {
-      uint32_t lo = win_.high - kSpan;
-      uint32_t hi = win_.base + kSpan;
-      if ((lo >> 16) != (hi >> 16) && ((want.wide >> 16) != (win_.base >> 16))) {
+      uint32_t lo = force_.high - kSpan;
+      uint32_t hi = force_.base + kSpan;
+      if ((lo >> 16) != (hi >> 16) && ((want.wide >> 16) != (force_.base >> 16))) {
         stats.wrap_straddles++;
       }
     }
@@ -652,16 +703,19 @@ void Bench::drive_probe() {
   // Consistent windows sit across the 16-bit and 32-bit wraps
   static const uint32_t kAnchors[] = {0x00000000u, 0x0000FFF0u, 0x00017FF8u, 0x0001FFFFu,
                                       0x7FFFFFF0u, 0xFFFF8000u, 0xFFFFFFF0u, 0x12340000u};
-  if (r < 70) {
+  bool consistent = r < 70;
+  if (consistent) {
     base = kAnchors[rnd(8)] + rnd(64) - 32;
     high = base + (chance(30) ? (chance(50) ? 0 : kSpan) : rnd(kSpan + 1));
   } else {
     base = static_cast<uint32_t>(rng_());
     high = static_cast<uint32_t>(rng_());
   }
+  bool class_consistent[8];
   for (int k = 0; k < 8; k++) {
     static const uint32_t kRoundAnchors[] = {0, 0x1FF0, 0x0FFF, 0x1FFFFFF0, 0x0FFFFFF0, 0x00012000};
-    if (chance(80)) {
+    class_consistent[k] = chance(80);
+    if (class_consistent[k]) {
       rb[k] = (kRoundAnchors[rnd(6)] + rnd(64) - 32) & kRoundMask;
       rh[k] = (rb[k] + (chance(30) ? (chance(50) ? 0 : kSpSpan) : rnd(kSpSpan + 1))) & kRoundMask;
     } else {
@@ -672,14 +726,36 @@ void Bench::drive_probe() {
   }
   bool tree_empty = chance(10);
 
+  // Entry of the previous cycle, inside the window it was clamped against.
+  // Against a window of free values only an entry that opens the window is
+  // driven, because the picks compare low bits only.
+  Observation entry = {};
+  entry.policy = static_cast<int>(policy);
+  entry.enter = chance(50);
+  entry.tree_empty = !consistent || chance(20);
+  if (policy == kSp) {
+    uint32_t k = rnd(8);
+    if (!class_consistent[k]) class_empty[k] = true;
+    uint32_t low = (rh[k] - kSpSpan) & kRoundMask;
+    uint32_t span = (rb[k] + kSpSpan - low) & kRoundMask;
+    uint32_t round = class_empty[k] ? static_cast<uint32_t>(rng_()) : low + rnd(span + 1);
+    entry.enter_wide = (k << 29) | (round & kRoundMask);
+  } else {
+    uint32_t low = high - kSpan;
+    entry.enter_wide = entry.tree_empty ? static_cast<uint32_t>(rng_())
+                                        : low + rnd(base + kSpan - low + 1);
+  }
+
   uint32_t w;
   uint32_t pick = rnd(100);
   if (policy == kSp) {
     uint32_t k = rnd(8);
     uint32_t round;
     static const int32_t kEdges[] = {-2, -1, 0, 1, 2};
-    if (pick < 30) {
+    if (pick < 25) {
       round = rh[k] - kSpSpan + kEdges[rnd(5)];
+    } else if (pick < 30) {
+      round = rh[k] - kSpSpan - 0x2000u * (1 + rnd(3));
     } else if (pick < 60) {
       round = rb[k] + kSpSpan + kEdges[rnd(5)];
     } else if (pick < 70) {
@@ -692,8 +768,10 @@ void Bench::drive_probe() {
     w = (k << 29) | (round & kRoundMask);
   } else {
     static const int32_t kEdges[] = {-2, -1, 0, 1, 2};
-    if (pick < 30) {
+    if (pick < 25) {
       w = high - kSpan + kEdges[rnd(5)];
+    } else if (pick < 30) {
+      w = high - kSpan - 0x10000u * (1 + rnd(3));
     } else if (pick < 60) {
       w = base + kSpan + kEdges[rnd(5)];
     } else if (pick < 70) {
@@ -708,18 +786,32 @@ void Bench::drive_probe() {
   top_->probe_policy = policy;
   top_->probe_wkey = w;
   top_->probe_tree_empty = tree_empty;
-  top_->probe_base_w = base;
-  top_->probe_high_w = high;
-  set_wide(top_->probe_sp_rb, rb);
-  set_wide(top_->probe_sp_rh, rh);
+  top_->probe_base_q = base;
+  top_->probe_high_q = high;
+  set_wide(top_->probe_sp_rb_q, rb);
+  set_wide(top_->probe_sp_rh_q, rh);
   uint32_t empty_bits = 0;
   for (int k = 0; k < 8; k++) empty_bits |= class_empty[k] ? (1u << k) : 0;
-  top_->probe_sp_empty = empty_bits;
+  top_->probe_sp_empty_q = empty_bits;
+  top_->probe_enter_valid = entry.enter;
+  top_->probe_enter_fresh = entry.tree_empty;
+  top_->probe_enter_wkey = entry.enter_wide;
   top_->eval();
 
-  ClampResult want = clamp_model(policy, w, tree_empty, base, high, rb, rh, class_empty);
+  Window regs;
+  regs.base = base;
+  regs.high = high;
+  for (int k = 0; k < 8; k++) {
+    regs.rb[k] = rb[k];
+    regs.rh[k] = rh[k];
+    regs.n[k] = class_empty[k] ? 0 : 1;
+  }
+  if (entry.enter) stats.probe_entries++;
+  ClampResult want = clamp_window(static_cast<int>(policy), w, tree_empty,
+                                  window_in_force(regs, entry));
   stats.probe_checks++;
   stats.probe_clamps[policy == kSp][want.outcome]++;
+  if (want.outcome != kClampNone && want.key == want.raw) stats.same_key_clamps[policy == kSp]++;
   if (top_->probe_key != want.key) error("probe key", top_->probe_key, want.key);
   if (top_->probe_raw_key != want.raw) error("probe raw key", top_->probe_raw_key, want.raw);
   if (top_->probe_clamp != static_cast<uint32_t>(want.outcome)) {
@@ -732,34 +824,46 @@ void Bench::drive_probe() {
 
 void Bench::check_registers() {
   stats.window_checks++;
-  if (top_->rank_base_w != win_.base) error("window base", top_->rank_base_w, win_.base);
-  if (top_->rank_high_w != win_.high) error("window high", top_->rank_high_w, win_.high);
+  if (top_->rank_base_q != win_.base) error("window base register", top_->rank_base_q, win_.base);
+  if (top_->rank_high_q != win_.high) error("window high register", top_->rank_high_q, win_.high);
+  if (top_->rank_base_w != force_.base) error("window base in force", top_->rank_base_w, force_.base);
+  if (top_->rank_high_w != force_.high) error("window high in force", top_->rank_high_w, force_.high);
   for (int k = 0; k < 8; k++) {
-    if (wide_field(top_->rank_sp_rb, k) != win_.rb[k]) {
-      error("class round base", wide_field(top_->rank_sp_rb, k), win_.rb[k]);
+    if (wide_field(top_->rank_sp_rb_q, k) != win_.rb[k]) {
+      error("class round base register", wide_field(top_->rank_sp_rb_q, k), win_.rb[k]);
     }
-    if (wide_field(top_->rank_sp_rh, k) != win_.rh[k]) {
-      error("class round high", wide_field(top_->rank_sp_rh, k), win_.rh[k]);
+    if (wide_field(top_->rank_sp_rh_q, k) != win_.rh[k]) {
+      error("class round high register", wide_field(top_->rank_sp_rh_q, k), win_.rh[k]);
+    }
+    if (wide_field(top_->rank_sp_rb, k) != force_.rb[k]) {
+      error("class round base in force", wide_field(top_->rank_sp_rb, k), force_.rb[k]);
+    }
+    if (wide_field(top_->rank_sp_rh, k) != force_.rh[k]) {
+      error("class round high in force", wide_field(top_->rank_sp_rh, k), force_.rh[k]);
     }
   }
   uint32_t empty_bits = 0;
   for (int k = 0; k < 8; k++) empty_bits |= (win_.n[k] == 0) ? (1u << k) : 0;
-  if (top_->rank_sp_empty != empty_bits) error("class empty flags", top_->rank_sp_empty, empty_bits);
+  if (top_->rank_sp_empty_q != empty_bits) {
+    error("class empty flags", top_->rank_sp_empty_q, empty_bits);
+  }
 
-  // Every live key stays inside the window of its policy
+  // Every live key stays inside the window in force of its policy
   if (policy_ != kSp && !tree_.empty()) {
-    if (win_.high - win_.base > kSpan) error("model span", win_.high - win_.base, kSpan);
+    if (force_.high - force_.base > kSpan) error("model span", force_.high - force_.base, kSpan);
     for (const auto &e : tree_) {
-      if (e.wide - win_.base > win_.high - win_.base) error("live key outside window", e.wide, win_.base);
+      if (e.wide - force_.base > force_.high - force_.base) {
+        error("live key outside window", e.wide, force_.base);
+      }
     }
   }
   if (policy_ == kSp) {
     for (const auto &e : tree_) {
       uint32_t k = e.wide >> 29;
       uint32_t round = e.wide & kRoundMask;
-      uint32_t span = (win_.rh[k] - win_.rb[k]) & kRoundMask;
-      if (span > kSpSpan || ((round - win_.rb[k]) & kRoundMask) > span) {
-        error("live round outside class window", round, win_.rb[k]);
+      uint32_t span = (force_.rh[k] - force_.rb[k]) & kRoundMask;
+      if (span > kSpSpan || ((round - force_.rb[k]) & kRoundMask) > span) {
+        error("live round outside class window", round, force_.rb[k]);
       }
     }
   }
@@ -775,12 +879,12 @@ void Bench::step(bool allow_beats, bool drain) {
   if (b4.valid) {
     QueueState &qs = queues_[b4.queue];
     uint32_t round = 0;
-    uint32_t want = rank_model(policy_, shift_, b4, win_prev_, qs, &round);
+    uint32_t want = rank_model(policy_, shift_, b4, force_prev_, qs, &round);
     stats.rank_checks++;
     stats.rank_by_policy[policy_]++;
     if (top_->rank_wkey_e4 != want) error("rank_wkey_e4", top_->rank_wkey_e4, want);
-    if (policy_ == kWfq && !b4.head && want - win_prev_.base > kSpan &&
-        want - win_prev_.base < 0x80000000u) {
+    if (policy_ == kWfq && !b4.head && want - force_prev_.base > kSpan &&
+        want - force_prev_.base < 0x80000000u) {
       stats.deep_wfq++;
     }
     for (int d = 0; d < 4; d++) {
@@ -799,9 +903,12 @@ void Bench::step(bool allow_beats, bool drain) {
   for (int d = 3; d > 0; d--) history_[d] = history_[d - 1];
   history_[0] = Slot{b4.valid && b4.commit, b4.queue};
 
-  // Window and tree at the end of the cycle
-  win_prev_ = win_;
-  window_update(win_, policy_, obs_);
+  // Window and tree at the end of the cycle. The registers take in the
+  // observation of the cycle before.
+  window_update(win_, obs_prev_);
+  obs_prev_ = obs_;
+  force_prev_ = force_;
+  force_ = window_in_force(win_, obs_prev_);
   if (obs_.take) tree_.erase(tree_.begin() + static_cast<long>(pop_slot_));
   if (obs_.enter) tree_.push_back(op_entry_);
 
@@ -914,6 +1021,13 @@ int main(int argc, char **argv) {
   stats.sp_young_lowers = young_lowers;
   std::printf("SP round bases lowered by a skipped young entry %llu\n",
               static_cast<unsigned long long>(stats.sp_young_lowers));
+  std::printf("clamps by the lag global/SP %llu/%llu, SP clamps against an emptied class %llu\n",
+              static_cast<unsigned long long>(stats.lag_clamps[0]),
+              static_cast<unsigned long long>(stats.lag_clamps[1]),
+              static_cast<unsigned long long>(stats.emptied_class_clamps));
+  std::printf("clamps with an unchanged key global/SP %llu/%llu\n",
+              static_cast<unsigned long long>(stats.same_key_clamps[0]),
+              static_cast<unsigned long long>(stats.same_key_clamps[1]));
   std::printf("young skips %llu, same-class replaces %llu, entries into an empty tree %llu\n",
               static_cast<unsigned long long>(stats.young_skips),
               static_cast<unsigned long long>(stats.replace_same_class),
@@ -939,6 +1053,12 @@ int main(int argc, char **argv) {
       {"SP young skip lowering the round base", stats.sp_young_lowers},
       {"same-class replace", stats.replace_same_class},
       {"reset under traffic", stats.resets > 1 ? 1u : 0u},
+      {"probe with an entry of the previous cycle", stats.probe_entries},
+      {"global clamp that only the window in force makes", stats.lag_clamps[0]},
+      {"SP clamp that only the window in force makes", stats.lag_clamps[1]},
+      {"SP clamp against a class emptied by the previous pop", stats.emptied_class_clamps},
+      {"global clamp that leaves the 16-bit key unchanged", stats.same_key_clamps[0]},
+      {"SP clamp that leaves the 13-bit round unchanged", stats.same_key_clamps[1]},
   };
   for (const auto &c : covers) {
     if (c.count == 0) {

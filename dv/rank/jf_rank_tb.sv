@@ -36,16 +36,23 @@ module jf_rank_tb (
     rank_high_w,
     rank_sp_rb,
     rank_sp_rh,
-    rank_sp_empty,
+    rank_base_q,
+    rank_high_q,
+    rank_sp_rb_q,
+    rank_sp_rh_q,
+    rank_sp_empty_q,
     rank_init_done,
     probe_policy,
     probe_wkey,
     probe_tree_empty,
-    probe_base_w,
-    probe_high_w,
-    probe_sp_rb,
-    probe_sp_rh,
-    probe_sp_empty,
+    probe_base_q,
+    probe_high_q,
+    probe_sp_rb_q,
+    probe_sp_rh_q,
+    probe_sp_empty_q,
+    probe_enter_valid,
+    probe_enter_fresh,
+    probe_enter_wkey,
     probe_key,
     probe_raw_key,
     probe_clamp,
@@ -89,23 +96,30 @@ module jf_rank_tb (
   output logic [      JF_CLAMP_W-1:0] enter_clamp;
   output logic [       JF_WKEY_W-1:0] enter_wkey_clamped;
 
-  // Window registers
+  // Window in force and window registers
   output logic [       JF_WKEY_W-1:0] rank_base_w;
   output logic [       JF_WKEY_W-1:0] rank_high_w;
   output logic [  8*JF_WROUND_W-1:0]  rank_sp_rb;
   output logic [  8*JF_WROUND_W-1:0]  rank_sp_rh;
-  output logic [                 7:0] rank_sp_empty;
+  output logic [       JF_WKEY_W-1:0] rank_base_q;
+  output logic [       JF_WKEY_W-1:0] rank_high_q;
+  output logic [  8*JF_WROUND_W-1:0]  rank_sp_rb_q;
+  output logic [  8*JF_WROUND_W-1:0]  rank_sp_rh_q;
+  output logic [                 7:0] rank_sp_empty_q;
   output logic                        rank_init_done;
 
   // Clamp probe with free inputs
   input  logic [     JF_POLICY_W-1:0] probe_policy;
   input  logic [       JF_WKEY_W-1:0] probe_wkey;
   input  logic                        probe_tree_empty;
-  input  logic [       JF_WKEY_W-1:0] probe_base_w;
-  input  logic [       JF_WKEY_W-1:0] probe_high_w;
-  input  logic [  8*JF_WROUND_W-1:0]  probe_sp_rb;
-  input  logic [  8*JF_WROUND_W-1:0]  probe_sp_rh;
-  input  logic [                 7:0] probe_sp_empty;
+  input  logic [       JF_WKEY_W-1:0] probe_base_q;
+  input  logic [       JF_WKEY_W-1:0] probe_high_q;
+  input  logic [  8*JF_WROUND_W-1:0]  probe_sp_rb_q;
+  input  logic [  8*JF_WROUND_W-1:0]  probe_sp_rh_q;
+  input  logic [                 7:0] probe_sp_empty_q;
+  input  logic                        probe_enter_valid;
+  input  logic                        probe_enter_fresh;
+  input  logic [       JF_WKEY_W-1:0] probe_enter_wkey;
   output logic [        JF_KEY_W-1:0] probe_key;
   output logic [        JF_KEY_W-1:0] probe_raw_key;
   output logic [      JF_CLAMP_W-1:0] probe_clamp;
@@ -115,41 +129,40 @@ module jf_rank_tb (
   // Rank engine and the clamp it feeds
   // ==========================================================================
 
-  // Register pairs behind the window values
-  logic [       JF_WKEY_W-1:0] rank_base_new;
-  logic [       JF_WKEY_W-1:0] rank_base_old;
-  logic                        rank_base_pick_old;
-  logic [       JF_WKEY_W-1:0] rank_high_new;
-  logic [       JF_WKEY_W-1:0] rank_high_old;
-  logic                        rank_high_pick_old;
-  logic [  8*JF_WROUND_W-1:0]  rank_sp_rb_new;
-  logic [  8*JF_WROUND_W-1:0]  rank_sp_rb_old;
-  logic [                 7:0] rank_sp_rb_pick_old;
-  logic [  8*JF_WROUND_W-1:0]  rank_sp_rh_new;
-  logic [  8*JF_WROUND_W-1:0]  rank_sp_rh_old;
-  logic [                 7:0] rank_sp_rh_pick_old;
+  // Entry register of the tracker
+  logic                        enter_valid_q;
+  logic                        enter_fresh_q;
+  logic [       JF_WKEY_W-1:0] enter_wkey_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enter_valid_q <= 1'b0;
+      enter_fresh_q <= 1'b1;
+      enter_wkey_q  <= '0;
+    end else begin
+      enter_valid_q <= tree_op_valid && tree_op_ready &&
+          (tree_op_kind == JF_OP_PUSH || tree_op_kind == JF_OP_REPLACE);
+      enter_fresh_q <= tree_empty;
+      enter_wkey_q  <= enter_wkey_clamped;
+    end
+  end
 
   jf_rank_clamp u_enter_clamp (
-      .policy      (regs_policy),
-      .wkey        (enter_wkey),
-      .tree_empty  (tree_empty),
-      .sp_empty    (rank_sp_empty),
-      .base_new_w  (rank_base_new),
-      .base_old_w  (rank_base_old),
-      .base_pick_old(rank_base_pick_old),
-      .high_new_w  (rank_high_new),
-      .high_old_w  (rank_high_old),
-      .high_pick_old(rank_high_pick_old),
-      .sp_rb_new   (rank_sp_rb_new),
-      .sp_rb_old   (rank_sp_rb_old),
-      .sp_rb_pick_old(rank_sp_rb_pick_old),
-      .sp_rh_new   (rank_sp_rh_new),
-      .sp_rh_old   (rank_sp_rh_old),
-      .sp_rh_pick_old(rank_sp_rh_pick_old),
-      .key         (enter_key),
-      .raw_key     (enter_raw_key),
-      .clamp       (enter_clamp),
-      .wkey_clamped(enter_wkey_clamped)
+      .policy       (regs_policy),
+      .wkey         (enter_wkey),
+      .tree_empty   (tree_empty),
+      .base_q       (rank_base_q),
+      .high_q       (rank_high_q),
+      .sp_rb_q      (rank_sp_rb_q),
+      .sp_rh_q      (rank_sp_rh_q),
+      .sp_empty_q   (rank_sp_empty_q),
+      .enter_valid_q(enter_valid_q),
+      .enter_fresh_q(enter_fresh_q),
+      .enter_wkey_q (enter_wkey_q),
+      .key          (enter_key),
+      .raw_key      (enter_raw_key),
+      .clamp        (enter_clamp),
+      .wkey_clamped (enter_wkey_clamped)
   );
 
   jf_rank u_rank (
@@ -177,24 +190,16 @@ module jf_rank_tb (
       .tree_first_entry(tree_first_entry),
       .tree_first_young(tree_first_young),
       .tree_empty      (tree_empty),
-      .aft_enter_wkey  (enter_wkey_clamped),
+      .aft_enter_wkey  (enter_wkey_q),
       .rank_base_w     (rank_base_w),
       .rank_high_w     (rank_high_w),
       .rank_sp_rb      (rank_sp_rb),
       .rank_sp_rh      (rank_sp_rh),
-      .rank_sp_empty   (rank_sp_empty),
-      .rank_base_new   (rank_base_new),
-      .rank_base_old   (rank_base_old),
-      .rank_base_pick_old(rank_base_pick_old),
-      .rank_high_new   (rank_high_new),
-      .rank_high_old   (rank_high_old),
-      .rank_high_pick_old(rank_high_pick_old),
-      .rank_sp_rb_new  (rank_sp_rb_new),
-      .rank_sp_rb_old  (rank_sp_rb_old),
-      .rank_sp_rb_pick_old(rank_sp_rb_pick_old),
-      .rank_sp_rh_new  (rank_sp_rh_new),
-      .rank_sp_rh_old  (rank_sp_rh_old),
-      .rank_sp_rh_pick_old(rank_sp_rh_pick_old),
+      .rank_base_q     (rank_base_q),
+      .rank_high_q     (rank_high_q),
+      .rank_sp_rb_q    (rank_sp_rb_q),
+      .rank_sp_rh_q    (rank_sp_rh_q),
+      .rank_sp_empty_q (rank_sp_empty_q),
       .rank_init_done  (rank_init_done)
   );
 
@@ -203,27 +208,21 @@ module jf_rank_tb (
   // ==========================================================================
 
   jf_rank_clamp u_probe_clamp (
-      .policy      (probe_policy),
-      .wkey        (probe_wkey),
-      .tree_empty  (probe_tree_empty),
-      .sp_empty    (probe_sp_empty),
-      // The probe drives resolved windows, so each pair holds the value alone
-      .base_new_w  (probe_base_w),
-      .base_old_w  (probe_base_w),
-      .base_pick_old(1'b0),
-      .high_new_w  (probe_high_w),
-      .high_old_w  (probe_high_w),
-      .high_pick_old(1'b0),
-      .sp_rb_new   (probe_sp_rb),
-      .sp_rb_old   (probe_sp_rb),
-      .sp_rb_pick_old(8'd0),
-      .sp_rh_new   (probe_sp_rh),
-      .sp_rh_old   (probe_sp_rh),
-      .sp_rh_pick_old(8'd0),
-      .key         (probe_key),
-      .raw_key     (probe_raw_key),
-      .clamp       (probe_clamp),
-      .wkey_clamped(probe_wkey_clamped)
+      .policy       (probe_policy),
+      .wkey         (probe_wkey),
+      .tree_empty   (probe_tree_empty),
+      .base_q       (probe_base_q),
+      .high_q       (probe_high_q),
+      .sp_rb_q      (probe_sp_rb_q),
+      .sp_rh_q      (probe_sp_rh_q),
+      .sp_empty_q   (probe_sp_empty_q),
+      .enter_valid_q(probe_enter_valid),
+      .enter_fresh_q(probe_enter_fresh),
+      .enter_wkey_q (probe_enter_wkey),
+      .key          (probe_key),
+      .raw_key      (probe_raw_key),
+      .clamp        (probe_clamp),
+      .wkey_clamped (probe_wkey_clamped)
   );
 
 endmodule

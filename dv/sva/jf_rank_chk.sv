@@ -19,7 +19,7 @@ module jf_rank_chk (
     rank_high_w,
     rank_sp_rb,
     rank_sp_rh,
-    rank_sp_empty,
+    rank_sp_empty_q,
     rank_init_done
 );
 
@@ -42,7 +42,7 @@ module jf_rank_chk (
   input logic [    JF_WKEY_W-1:0] rank_high_w;
   input logic [8*JF_WROUND_W-1:0] rank_sp_rb;
   input logic [8*JF_WROUND_W-1:0] rank_sp_rh;
-  input logic [              7:0] rank_sp_empty;
+  input logic [              7:0] rank_sp_empty_q;
   input logic                     rank_init_done;
 
   localparam logic [JF_WKEY_W-1:0] SPAN = JF_WINDOW_SPAN;
@@ -58,8 +58,18 @@ module jf_rank_chk (
   logic [ JF_CLASS_W-1:0] enter_class;
   logic [JF_WROUND_W-1:0] enter_round;
   logic [ JF_CLASS_W-1:0] pop_class;
-  logic [  JF_WKEY_W-1:0] window_low;
-  logic [JF_WROUND_W-1:0] class_low;
+  logic [            7:0] class_empty;
+
+  // The window lags the op by a cycle, and aft_enter_wkey carries the
+  // clamped rank of the previous cycle's entry
+  logic                   enter_past;
+  logic                   sp_mode_past;
+  logic                   tree_empty_past;
+  logic [  JF_WKEY_W-1:0] base_past;
+  logic [  JF_WKEY_W-1:0] high_past;
+  logic [8*JF_WROUND_W-1:0] sp_rb_past;
+  logic [8*JF_WROUND_W-1:0] sp_rh_past;
+  logic [            7:0] class_empty_past;
 
   assign sp_mode     = (regs_policy == JF_POL_SP);
   assign enter       = tree_op_valid && tree_op_ready &&
@@ -69,8 +79,39 @@ module jf_rank_chk (
   assign enter_class = aft_enter_wkey[JF_SPWIDE_CLASS_LSB+:JF_CLASS_W];
   assign enter_round = aft_enter_wkey[JF_SPWIDE_ROUND_LSB+:JF_WROUND_W];
   assign pop_class   = tree_pop_entry[JF_ENTRY_KEY_LSB+JF_SPKEY_CLASS_LSB+:JF_CLASS_W];
-  assign window_low  = rank_high_w - SPAN;
-  assign class_low   = rank_sp_rh[enter_class*JF_WROUND_W+:JF_WROUND_W] - SP_SPAN;
+
+  // Class emptiness in force: no entry counted and none entered last cycle
+  always_comb begin
+    for (int k = 0; k < 8; k++)
+      class_empty[k] = rank_sp_empty_q[k] &&
+          !(enter_past && sp_mode_past && enter_class == JF_CLASS_W'(k));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enter_past       <= 1'b0;
+      sp_mode_past     <= 1'b0;
+      tree_empty_past  <= 1'b1;
+      base_past        <= '0;
+      high_past        <= '0;
+      sp_rb_past       <= '0;
+      sp_rh_past       <= '0;
+      class_empty_past <= '1;
+    end else begin
+      enter_past       <= enter;
+      sp_mode_past     <= sp_mode;
+      tree_empty_past  <= tree_empty;
+      base_past        <= rank_base_w;
+      high_past        <= rank_high_w;
+      sp_rb_past       <= rank_sp_rb;
+      sp_rh_past       <= rank_sp_rh;
+      class_empty_past <= class_empty;
+    end
+  end
+
+  wire [JF_WKEY_W-1:0] window_low = high_past - SPAN;
+  wire [JF_WROUND_W-1:0] class_low = sp_rh_past[enter_class*JF_WROUND_W+:JF_WROUND_W] - SP_SPAN;
+  wire [JF_WROUND_W-1:0] class_high = sp_rb_past[enter_class*JF_WROUND_W+:JF_WROUND_W] + SP_SPAN;
 
   // ==========================================================================
   // Window spans
@@ -85,7 +126,7 @@ module jf_rank_chk (
     for (k = 0; k < 8; k++) begin : g_class
       a_class_span :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !sp_mode || rank_sp_empty[k] ||
+          !sp_mode || class_empty[k] ||
           (rank_sp_rh[k*JF_WROUND_W+:JF_WROUND_W] - rank_sp_rb[k*JF_WROUND_W+:JF_WROUND_W] <=
            SP_SPAN));
     end
@@ -95,17 +136,17 @@ module jf_rank_chk (
   // Entering keys
   // ==========================================================================
 
-  // The clamped rank lies between high - span and base + span
+  // The clamped rank lies between high - span and base + span of the window
+  // in force when it entered
   a_enter_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !enter || sp_mode || tree_empty ||
-      (aft_enter_wkey - window_low <= rank_base_w + SPAN - window_low));
+      !enter_past || sp_mode_past || tree_empty_past ||
+      (aft_enter_wkey - window_low <= base_past + SPAN - window_low));
 
   a_enter_in_class_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !enter || !sp_mode || rank_sp_empty[enter_class] ||
-      (enter_round - class_low <=
-       rank_sp_rb[enter_class*JF_WROUND_W+:JF_WROUND_W] + SP_SPAN - class_low));
+      !enter_past || !sp_mode_past || class_empty_past[enter_class] ||
+      (enter_round - class_low <= class_high - class_low));
 
   // ==========================================================================
   // Class counts and tree state
@@ -113,11 +154,12 @@ module jf_rank_chk (
 
   a_class_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !take || !sp_mode || !rank_sp_empty[pop_class]);
+      !take || !sp_mode || !class_empty[pop_class]);
 
+  // The count registers describe the tree of the previous cycle
   a_class_counts_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !sp_mode || (tree_empty == (rank_sp_empty == 8'hFF)));
+      !sp_mode || !sp_mode_past || (tree_empty_past == (rank_sp_empty_q == 8'hFF)));
 
   a_first_valid :
   assert property (@(posedge clk) disable iff (!rst_n) tree_first_valid == !tree_empty);
@@ -154,6 +196,6 @@ bind jf_rank jf_rank_chk u_rank_chk (
     .rank_high_w     (rank_high_w),
     .rank_sp_rb      (rank_sp_rb),
     .rank_sp_rh      (rank_sp_rh),
-    .rank_sp_empty   (rank_sp_empty),
+    .rank_sp_empty_q (rank_sp_empty_q),
     .rank_init_done  (rank_init_done)
 );
