@@ -282,6 +282,9 @@ module jf_pifo_fv #(
     one_entry_each = 1'b1;
     for (int q = 0; q < JF_QUEUES; q++) begin
       entries_of = 3'(u_dut.qm_push_valid && u_dut.qm_push_queue == JF_QUEUE_AW'(q));
+      if (u_dut.u_aft.push_head_valid_q &&
+          u_dut.u_aft.push_head_q[PUSH_Q_LSB+:JF_QUEUE_AW] == JF_QUEUE_AW'(q))
+        entries_of += 3'd1;
       for (int n = 0; n < FV_HELD; n++) begin
         if (held_valid[n] && held_entry[n][JF_ENTRY_QUEUE_LSB+:JF_QUEUE_AW] == JF_QUEUE_AW'(q))
           entries_of += 3'd1;

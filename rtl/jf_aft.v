@@ -56,19 +56,11 @@ module jf_aft (
     tree_second_valid,
     tree_second_entry,
     tree_empty,
-    rank_sp_empty,
-    rank_base_new,
-    rank_base_old,
-    rank_base_pick_old,
-    rank_high_new,
-    rank_high_old,
-    rank_high_pick_old,
-    rank_sp_rb_new,
-    rank_sp_rb_old,
-    rank_sp_rb_pick_old,
-    rank_sp_rh_new,
-    rank_sp_rh_old,
-    rank_sp_rh_pick_old,
+    rank_base_q,
+    rank_high_q,
+    rank_sp_rb_q,
+    rank_sp_rh_q,
+    rank_sp_empty_q,
     aft_enter_wkey,
     deq_grant,
     aft_pop_valid,
@@ -154,19 +146,11 @@ module jf_aft (
   input  wire                            tree_empty;
 
   // Window
-  input  wire [7:0]                      rank_sp_empty;
-  input  wire [JF_WKEY_W-1:0]         rank_base_new;
-  input  wire [JF_WKEY_W-1:0]         rank_base_old;
-  input  wire                         rank_base_pick_old;
-  input  wire [JF_WKEY_W-1:0]         rank_high_new;
-  input  wire [JF_WKEY_W-1:0]         rank_high_old;
-  input  wire                         rank_high_pick_old;
-  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rb_new;
-  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rb_old;
-  input  wire [7:0]                   rank_sp_rb_pick_old;
-  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rh_new;
-  input  wire [8*JF_WROUND_W-1:0]     rank_sp_rh_old;
-  input  wire [7:0]                   rank_sp_rh_pick_old;
+  input  wire [JF_WKEY_W-1:0]            rank_base_q;
+  input  wire [JF_WKEY_W-1:0]            rank_high_q;
+  input  wire [8*JF_WROUND_W-1:0]        rank_sp_rb_q;
+  input  wire [8*JF_WROUND_W-1:0]        rank_sp_rh_q;
+  input  wire [7:0]                      rank_sp_empty_q;
   output wire [JF_WKEY_W-1:0]            aft_enter_wkey;
 
   // Dequeue handoff
@@ -209,14 +193,30 @@ module jf_aft (
   // Push FIFO
   // ==========================================================================
 
+  // verilog_format: off
   wire                     push_read;
-  wire [       PUSH_W-1:0] push_head;
-  wire                     push_empty;
-  wire                     push_full_unused;
-  wire [JF_PUSH_FIFO_AW:0] push_level;
+  reg                      push_head_valid_q;
+  reg  [       PUSH_W-1:0] push_head_q;
+  wire [       PUSH_W-1:0] push_body_head;
+  wire                     push_body_empty;
+  wire                     push_body_full_unused;
+  wire [JF_PUSH_FIFO_AW:0] push_body_level;
   reg                      push_afull_q;
   reg  [              7:0] push_wr_count_q;
   reg  [              7:0] push_rd_count_q;
+  // verilog_format: on
+
+  wire [PUSH_W-1:0] push_wr_data = {
+    qm_push_mark, qm_push_wkey, qm_push_queue, qm_push_gen, qm_push_index
+  };
+
+  // The oldest waiting push sits in a register, so the clamp and the op
+  // start from a flip-flop. A head arrival that finds the register free and
+  // nothing queued behind it goes straight in and waits from the same cycle
+  // as through the FIFO.
+  wire push_head_load = !push_head_valid_q || push_read;
+  wire push_body_read = push_head_load && !push_body_empty;
+  wire push_body_write = qm_push_valid && !(push_head_load && push_body_empty);
 
   jf_fifo #(
       .DEPTH(JF_PUSH_FIFO_DEPTH),
@@ -225,22 +225,35 @@ module jf_aft (
   ) u_push_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (qm_push_valid),
-      .wr_data({qm_push_mark, qm_push_wkey, qm_push_queue, qm_push_gen, qm_push_index}),
-      .rd_en  (push_read),
-      .rd_data(push_head),
-      .empty  (push_empty),
-      .full   (push_full_unused),
-      .count  (push_level)
+      .wr_en  (push_body_write),
+      .wr_data(push_wr_data),
+      .rd_en  (push_body_read),
+      .rd_data(push_body_head),
+      .empty  (push_body_empty),
+      .full   (push_body_full_unused),
+      .count  (push_body_level)
   );
 
-  wire push_wait = !push_empty;
-  wire [JF_INDEX_W-1:0] push_index = push_head[PUSH_INDEX_LSB+:JF_INDEX_W];
-  wire [JF_GEN_W-1:0] push_gen = push_head[PUSH_GEN_LSB+:JF_GEN_W];
-  wire [JF_QUEUE_AW-1:0] push_queue = push_head[PUSH_QUEUE_LSB+:JF_QUEUE_AW];
-  wire [JF_WKEY_W-1:0] push_wkey = push_head[PUSH_WKEY_LSB+:JF_WKEY_W];
-  wire [JF_BACKLOG_W-1:0] push_mark = push_head[PUSH_MARK_LSB+:JF_BACKLOG_W];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_head_valid_q <= 1'b0;
+      push_head_q       <= {PUSH_W{1'b0}};
+    end else if (push_head_load) begin
+      push_head_valid_q <= !push_body_empty || qm_push_valid;
+      push_head_q       <= push_body_empty ? push_wr_data : push_body_head;
+    end
+  end
 
+  wire push_wait = push_head_valid_q;
+  wire [JF_INDEX_W-1:0] push_index = push_head_q[PUSH_INDEX_LSB+:JF_INDEX_W];
+  wire [JF_GEN_W-1:0] push_gen = push_head_q[PUSH_GEN_LSB+:JF_GEN_W];
+  wire [JF_QUEUE_AW-1:0] push_queue = push_head_q[PUSH_QUEUE_LSB+:JF_QUEUE_AW];
+  wire [JF_WKEY_W-1:0] push_wkey = push_head_q[PUSH_WKEY_LSB+:JF_WKEY_W];
+  wire [JF_BACKLOG_W-1:0] push_mark = push_head_q[PUSH_MARK_LSB+:JF_BACKLOG_W];
+
+  // Waiting pushes, the head register included
+  wire [JF_PUSH_FIFO_AW:0] push_level = push_body_level +
+      {{JF_PUSH_FIFO_AW{1'b0}}, push_head_valid_q};
   wire [JF_PUSH_FIFO_AW:0] push_level_next =
       push_level + {{JF_PUSH_FIFO_AW{1'b0}}, qm_push_valid} - {{JF_PUSH_FIFO_AW{1'b0}}, push_read};
 
@@ -428,53 +441,48 @@ module jf_aft (
   wire [JF_WKEY_W-1:0] next_wkey_clamped;
   wire [JF_KEY_W-1:0] unused_push_raw_key;
   wire [JF_KEY_W-1:0] unused_next_raw_key;
+  // verilog_format: off
+  reg                 enter_valid_q;
+  reg                 enter_fresh_q;
+  reg [JF_WKEY_W-1:0] enter_wkey_q;
+  // verilog_format: on
 
   // Waiting push, from flip-flops only
   jf_rank_clamp u_push_clamp (
-      .policy        (regs_policy),
-      .wkey          (push_wkey),
-      .tree_empty    (tree_empty),
-      .sp_empty      (rank_sp_empty),
-      .base_new_w    (rank_base_new),
-      .base_old_w    (rank_base_old),
-      .base_pick_old (rank_base_pick_old),
-      .high_new_w    (rank_high_new),
-      .high_old_w    (rank_high_old),
-      .high_pick_old (rank_high_pick_old),
-      .sp_rb_new     (rank_sp_rb_new),
-      .sp_rb_old     (rank_sp_rb_old),
-      .sp_rb_pick_old(rank_sp_rb_pick_old),
-      .sp_rh_new     (rank_sp_rh_new),
-      .sp_rh_old     (rank_sp_rh_old),
-      .sp_rh_pick_old(rank_sp_rh_pick_old),
-      .key           (push_key),
-      .raw_key       (unused_push_raw_key),
-      .clamp         (push_clamp),
-      .wkey_clamped  (push_wkey_clamped)
+      .policy       (regs_policy),
+      .wkey         (push_wkey),
+      .tree_empty   (tree_empty),
+      .base_q       (rank_base_q),
+      .high_q       (rank_high_q),
+      .sp_rb_q      (rank_sp_rb_q),
+      .sp_rh_q      (rank_sp_rh_q),
+      .sp_empty_q   (rank_sp_empty_q),
+      .enter_valid_q(enter_valid_q),
+      .enter_fresh_q(enter_fresh_q),
+      .enter_wkey_q (enter_wkey_q),
+      .key          (push_key),
+      .raw_key      (unused_push_raw_key),
+      .clamp        (push_clamp),
+      .wkey_clamped (push_wkey_clamped)
   );
 
   // Next descriptor, straight from the next-word read
   jf_rank_clamp u_next_clamp (
-      .policy        (regs_policy),
-      .wkey          (next_wkey),
-      .tree_empty    (tree_empty),
-      .sp_empty      (rank_sp_empty),
-      .base_new_w    (rank_base_new),
-      .base_old_w    (rank_base_old),
-      .base_pick_old (rank_base_pick_old),
-      .high_new_w    (rank_high_new),
-      .high_old_w    (rank_high_old),
-      .high_pick_old (rank_high_pick_old),
-      .sp_rb_new     (rank_sp_rb_new),
-      .sp_rb_old     (rank_sp_rb_old),
-      .sp_rb_pick_old(rank_sp_rb_pick_old),
-      .sp_rh_new     (rank_sp_rh_new),
-      .sp_rh_old     (rank_sp_rh_old),
-      .sp_rh_pick_old(rank_sp_rh_pick_old),
-      .key           (next_key),
-      .raw_key       (unused_next_raw_key),
-      .clamp         (next_clamp),
-      .wkey_clamped  (next_wkey_clamped)
+      .policy       (regs_policy),
+      .wkey         (next_wkey),
+      .tree_empty   (tree_empty),
+      .base_q       (rank_base_q),
+      .high_q       (rank_high_q),
+      .sp_rb_q      (rank_sp_rb_q),
+      .sp_rh_q      (rank_sp_rh_q),
+      .sp_empty_q   (rank_sp_empty_q),
+      .enter_valid_q(enter_valid_q),
+      .enter_fresh_q(enter_fresh_q),
+      .enter_wkey_q (enter_wkey_q),
+      .key          (next_key),
+      .raw_key      (unused_next_raw_key),
+      .clamp        (next_clamp),
+      .wkey_clamped (next_wkey_clamped)
   );
 
   // Raw keys for the tree's compares, taken from the wide ranks here and not
@@ -544,8 +552,23 @@ module jf_aft (
   assign tree_op_refill       = !insert_push;
   assign tree_op_refill_key   = refill_raw_key;
   assign tree_op_refill_clamp = refill_order;
-  assign aft_enter_wkey       = insert_push ? push_wkey_clamped : refill_wkey;
   assign aft_clamp_valid      = enter_issue && (op_clamp != JF_CLAMP_NONE);
+
+  // Entering rank for the window, a cycle after its op. The rank engine
+  // takes it from here, and both clamps count it into the window in force.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enter_valid_q <= 1'b0;
+      enter_fresh_q <= 1'b1;
+      enter_wkey_q  <= {JF_WKEY_W{1'b0}};
+    end else begin
+      enter_valid_q <= enter_issue;
+      enter_fresh_q <= tree_empty;
+      enter_wkey_q  <= insert_push ? push_wkey_clamped : refill_wkey;
+    end
+  end
+
+  assign aft_enter_wkey = enter_wkey_q;
 
   // Turn between a waiting push and the pop
   always @(posedge clk or negedge rst_n) begin
@@ -592,7 +615,7 @@ module jf_aft (
   assign aft_free_valid   = free_valid_q;
   assign aft_free_index   = free_index_q;
   assign aft_dbg_inflight = {{(JF_DCOUNT_W - 1) {1'b0}}, free_valid_q};
-  assign aft_idle         = push_empty && !free_valid_q;
+  assign aft_idle         = !push_head_valid_q && !free_valid_q;
 
   // ==========================================================================
   // Per-queue tables

@@ -157,19 +157,11 @@ module jf_pifo_top (
   wire [     JF_WKEY_W-1:0] rank_high_w;
   wire [ 8*JF_WROUND_W-1:0] rank_sp_rb;
   wire [ 8*JF_WROUND_W-1:0] rank_sp_rh;
-  wire [               7:0] rank_sp_empty;
-  wire [     JF_WKEY_W-1:0] rank_base_new;
-  wire [     JF_WKEY_W-1:0] rank_base_old;
-  wire                      rank_base_pick_old;
-  wire [     JF_WKEY_W-1:0] rank_high_new;
-  wire [     JF_WKEY_W-1:0] rank_high_old;
-  wire                      rank_high_pick_old;
-  wire [ 8*JF_WROUND_W-1:0] rank_sp_rb_new;
-  wire [ 8*JF_WROUND_W-1:0] rank_sp_rb_old;
-  wire [               7:0] rank_sp_rb_pick_old;
-  wire [ 8*JF_WROUND_W-1:0] rank_sp_rh_new;
-  wire [ 8*JF_WROUND_W-1:0] rank_sp_rh_old;
-  wire [               7:0] rank_sp_rh_pick_old;
+  wire [     JF_WKEY_W-1:0] rank_base_q;
+  wire [     JF_WKEY_W-1:0] rank_high_q;
+  wire [ 8*JF_WROUND_W-1:0] rank_sp_rb_q;
+  wire [ 8*JF_WROUND_W-1:0] rank_sp_rh_q;
+  wire [               7:0] rank_sp_empty_q;
   wire                      rank_init_done;
 
   // Tracker
@@ -339,49 +331,41 @@ module jf_pifo_top (
   // ==========================================================================
 
   jf_rank u_rank (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .regs_policy        (regs_policy),
-      .regs_wfq_shift     (regs_wfq_shift),
-      .qm_valid_e0        (qm_valid_e0),
-      .qm_queue_e0        (qm_queue_e0),
-      .qm_len_e0          (qm_len_e0),
-      .qm_hrank_e0        (qm_hrank_e0),
-      .qm_tick_e0         (qm_time_e0[JF_TICK_LSB+:JF_WKEY_W]),
-      .qm_class_e2        (qm_class_e2),
-      .qm_cost_e2         (qm_cost_e2),
-      .qm_budget_e2       (qm_budget_e2),
-      .qm_valid_e4        (qm_valid_e4),
-      .qm_commit_e4       (qm_commit_e4),
-      .qm_head_pre_e4     (qm_head_pre_e4),
-      .rank_wkey_e4       (rank_wkey_e4),
-      .tree_op_valid      (tree_op_valid),
-      .tree_op_ready      (tree_op_ready),
-      .tree_op_kind       (tree_op_kind),
-      .tree_pop_entry     (tree_pop_entry),
-      .tree_first_valid   (tree_first_valid),
-      .tree_first_entry   (tree_first_entry),
-      .tree_first_young   (tree_first_young),
-      .tree_empty         (tree_empty),
-      .aft_enter_wkey     (aft_enter_wkey),
-      .rank_base_w        (rank_base_w),
-      .rank_high_w        (rank_high_w),
-      .rank_sp_rb         (rank_sp_rb),
-      .rank_sp_rh         (rank_sp_rh),
-      .rank_sp_empty      (rank_sp_empty),
-      .rank_base_new      (rank_base_new),
-      .rank_base_old      (rank_base_old),
-      .rank_base_pick_old (rank_base_pick_old),
-      .rank_high_new      (rank_high_new),
-      .rank_high_old      (rank_high_old),
-      .rank_high_pick_old (rank_high_pick_old),
-      .rank_sp_rb_new     (rank_sp_rb_new),
-      .rank_sp_rb_old     (rank_sp_rb_old),
-      .rank_sp_rb_pick_old(rank_sp_rb_pick_old),
-      .rank_sp_rh_new     (rank_sp_rh_new),
-      .rank_sp_rh_old     (rank_sp_rh_old),
-      .rank_sp_rh_pick_old(rank_sp_rh_pick_old),
-      .rank_init_done     (rank_init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_policy     (regs_policy),
+      .regs_wfq_shift  (regs_wfq_shift),
+      .qm_valid_e0     (qm_valid_e0),
+      .qm_queue_e0     (qm_queue_e0),
+      .qm_len_e0       (qm_len_e0),
+      .qm_hrank_e0     (qm_hrank_e0),
+      .qm_tick_e0      (qm_time_e0[JF_TICK_LSB+:JF_WKEY_W]),
+      .qm_class_e2     (qm_class_e2),
+      .qm_cost_e2      (qm_cost_e2),
+      .qm_budget_e2    (qm_budget_e2),
+      .qm_valid_e4     (qm_valid_e4),
+      .qm_commit_e4    (qm_commit_e4),
+      .qm_head_pre_e4  (qm_head_pre_e4),
+      .rank_wkey_e4    (rank_wkey_e4),
+      .tree_op_valid   (tree_op_valid),
+      .tree_op_ready   (tree_op_ready),
+      .tree_op_kind    (tree_op_kind),
+      .tree_pop_entry  (tree_pop_entry),
+      .tree_first_valid(tree_first_valid),
+      .tree_first_entry(tree_first_entry),
+      .tree_first_young(tree_first_young),
+      .tree_empty      (tree_empty),
+      .aft_enter_wkey  (aft_enter_wkey),
+      .rank_base_w     (rank_base_w),
+      .rank_high_w     (rank_high_w),
+      .rank_sp_rb      (rank_sp_rb),
+      .rank_sp_rh      (rank_sp_rh),
+      .rank_base_q     (rank_base_q),
+      .rank_high_q     (rank_high_q),
+      .rank_sp_rb_q    (rank_sp_rb_q),
+      .rank_sp_rh_q    (rank_sp_rh_q),
+      .rank_sp_empty_q (rank_sp_empty_q),
+      .rank_init_done  (rank_init_done)
   );
 
   // ==========================================================================
@@ -442,19 +426,11 @@ module jf_pifo_top (
       .tree_second_valid   (tree_second_valid),
       .tree_second_entry   (tree_second_entry),
       .tree_empty          (tree_empty),
-      .rank_sp_empty       (rank_sp_empty),
-      .rank_base_new       (rank_base_new),
-      .rank_base_old       (rank_base_old),
-      .rank_base_pick_old  (rank_base_pick_old),
-      .rank_high_new       (rank_high_new),
-      .rank_high_old       (rank_high_old),
-      .rank_high_pick_old  (rank_high_pick_old),
-      .rank_sp_rb_new      (rank_sp_rb_new),
-      .rank_sp_rb_old      (rank_sp_rb_old),
-      .rank_sp_rb_pick_old (rank_sp_rb_pick_old),
-      .rank_sp_rh_new      (rank_sp_rh_new),
-      .rank_sp_rh_old      (rank_sp_rh_old),
-      .rank_sp_rh_pick_old (rank_sp_rh_pick_old),
+      .rank_base_q         (rank_base_q),
+      .rank_high_q         (rank_high_q),
+      .rank_sp_rb_q        (rank_sp_rb_q),
+      .rank_sp_rh_q        (rank_sp_rh_q),
+      .rank_sp_empty_q     (rank_sp_empty_q),
       .aft_enter_wkey      (aft_enter_wkey),
       .deq_grant           (deq_grant),
       .aft_pop_valid       (aft_pop_valid),

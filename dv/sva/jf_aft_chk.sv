@@ -47,19 +47,13 @@ module jf_aft_chk (
     aft_enter_wkey,
     aft_init_done,
     srpt_wkey,
-    rank_sp_empty,
-    rank_base_new,
-    rank_base_old,
-    rank_base_pick_old,
-    rank_high_new,
-    rank_high_old,
-    rank_high_pick_old,
-    rank_sp_rb_new,
-    rank_sp_rb_old,
-    rank_sp_rb_pick_old,
-    rank_sp_rh_new,
-    rank_sp_rh_old,
-    rank_sp_rh_pick_old
+    rank_base_q,
+    rank_high_q,
+    rank_sp_rb_q,
+    rank_sp_rh_q,
+    rank_sp_empty_q,
+    enter_valid_q,
+    enter_fresh_q
 );
 
   `include "jf_params.vh"
@@ -121,19 +115,13 @@ module jf_aft_chk (
   /* verilator lint_on UNUSEDSIGNAL */
   input logic                              aft_init_done;
   input logic [JF_WKEY_W-1:0]              srpt_wkey;
-  input logic [7:0]                        rank_sp_empty;
-  input logic [JF_WKEY_W-1:0]                       rank_base_new;
-  input logic [JF_WKEY_W-1:0]                       rank_base_old;
-  input logic                                       rank_base_pick_old;
-  input logic [JF_WKEY_W-1:0]                       rank_high_new;
-  input logic [JF_WKEY_W-1:0]                       rank_high_old;
-  input logic                                       rank_high_pick_old;
-  input logic [8*JF_WROUND_W-1:0]                   rank_sp_rb_new;
-  input logic [8*JF_WROUND_W-1:0]                   rank_sp_rb_old;
-  input logic [7:0]                                 rank_sp_rb_pick_old;
-  input logic [8*JF_WROUND_W-1:0]                   rank_sp_rh_new;
-  input logic [8*JF_WROUND_W-1:0]                   rank_sp_rh_old;
-  input logic [7:0]                                 rank_sp_rh_pick_old;
+  input logic [JF_WKEY_W-1:0]              rank_base_q;
+  input logic [JF_WKEY_W-1:0]              rank_high_q;
+  input logic [8*JF_WROUND_W-1:0]          rank_sp_rb_q;
+  input logic [8*JF_WROUND_W-1:0]          rank_sp_rh_q;
+  input logic [7:0]                        rank_sp_empty_q;
+  input logic                              enter_valid_q;
+  input logic                              enter_fresh_q;
   // verilog_format: on
 
   // ==========================================================================
@@ -343,9 +331,15 @@ module jf_aft_chk (
   // Entering keys
   // ==========================================================================
 
+  // The wide rank for the window leaves a cycle after its op
   a_key_from_wkey :
   assert property (@(posedge clk) disable iff (!rst_n)
-    op_enters |-> op_key == (sp_mode ? sp_key_of_wkey : aft_enter_wkey[0+:JF_KEY_W]));
+    $past(op_enters) |->
+      $past(op_key) == (sp_mode ? sp_key_of_wkey : aft_enter_wkey[0+:JF_KEY_W]));
+
+  a_enter_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enter_valid_q == $past(op_enters) && enter_fresh_q == $past(tree_empty));
 
   a_clamp_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -362,19 +356,14 @@ module jf_aft_chk (
       .policy        (regs_policy),
       .wkey          (srpt_wkey),
       .tree_empty    (tree_empty),
-      .sp_empty      (rank_sp_empty),
-      .base_new_w    (rank_base_new),
-      .base_old_w    (rank_base_old),
-      .base_pick_old (rank_base_pick_old),
-      .high_new_w    (rank_high_new),
-      .high_old_w    (rank_high_old),
-      .high_pick_old (rank_high_pick_old),
-      .sp_rb_new     (rank_sp_rb_new),
-      .sp_rb_old     (rank_sp_rb_old),
-      .sp_rb_pick_old(rank_sp_rb_pick_old),
-      .sp_rh_new     (rank_sp_rh_new),
-      .sp_rh_old     (rank_sp_rh_old),
-      .sp_rh_pick_old(rank_sp_rh_pick_old),
+      .base_q        (rank_base_q),
+      .high_q        (rank_high_q),
+      .sp_rb_q       (rank_sp_rb_q),
+      .sp_rh_q       (rank_sp_rh_q),
+      .sp_empty_q    (rank_sp_empty_q),
+      .enter_valid_q (enter_valid_q),
+      .enter_fresh_q (enter_fresh_q),
+      .enter_wkey_q  (aft_enter_wkey),
       .key           (srpt_check_key),
       .raw_key       (srpt_check_raw_key),
       .clamp         (srpt_check_clamp),
@@ -411,7 +400,7 @@ bind jf_aft jf_aft_chk u_aft_chk (
     .push_wait             (push_wait),
     .push_level            (push_level),
     // Queue, generation and index sit at the same offsets as in an entry
-    .push_id               (push_head[0+:JF_INDEX_W+JF_GEN_W+JF_QUEUE_AW]),
+    .push_id               (push_head_q[0+:JF_INDEX_W+JF_GEN_W+JF_QUEUE_AW]),
     .turn_pop_q            (turn_pop_q),
     .tree_op_valid         (tree_op_valid),
     .tree_op_ready         (tree_op_ready),
@@ -435,17 +424,11 @@ bind jf_aft jf_aft_chk u_aft_chk (
     .aft_enter_wkey        (aft_enter_wkey),
     .aft_init_done         (aft_init_done),
     .srpt_wkey             (srpt_wkey),
-    .rank_sp_empty         (rank_sp_empty),
-    .rank_base_new         (rank_base_new),
-    .rank_base_old         (rank_base_old),
-    .rank_base_pick_old    (rank_base_pick_old),
-    .rank_high_new         (rank_high_new),
-    .rank_high_old         (rank_high_old),
-    .rank_high_pick_old    (rank_high_pick_old),
-    .rank_sp_rb_new        (rank_sp_rb_new),
-    .rank_sp_rb_old        (rank_sp_rb_old),
-    .rank_sp_rb_pick_old   (rank_sp_rb_pick_old),
-    .rank_sp_rh_new        (rank_sp_rh_new),
-    .rank_sp_rh_old        (rank_sp_rh_old),
-    .rank_sp_rh_pick_old   (rank_sp_rh_pick_old)
+    .rank_base_q           (rank_base_q),
+    .rank_high_q           (rank_high_q),
+    .rank_sp_rb_q          (rank_sp_rb_q),
+    .rank_sp_rh_q          (rank_sp_rh_q),
+    .rank_sp_empty_q       (rank_sp_empty_q),
+    .enter_valid_q         (enter_valid_q),
+    .enter_fresh_q         (enter_fresh_q)
 );

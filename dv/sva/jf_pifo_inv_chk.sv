@@ -21,6 +21,8 @@ module jf_pifo_inv_chk (
     qm_push_valid,
     qm_push_queue,
     qm_push_gen,
+    push_head_valid,
+    push_head,
     push_fifo_read,
     push_fifo_level,
     push_fifo_mem,
@@ -94,6 +96,8 @@ module jf_pifo_inv_chk (
   input logic qm_push_valid;
   input logic [JF_QUEUE_AW-1:0] qm_push_queue;
   input logic [JF_GEN_W-1:0] qm_push_gen;
+  input logic push_head_valid;
+  input logic [PUSH_W-1:0] push_head;
   input logic [JF_PUSH_FIFO_AW-1:0] push_fifo_read;
   input logic [JF_PUSH_FIFO_AW:0] push_fifo_level;
   input logic [PUSH_W-1:0] push_fifo_mem[JF_PUSH_FIFO_DEPTH];
@@ -227,6 +231,9 @@ module jf_pifo_inv_chk (
     int total;
     total = int'(live_count[queue]);
     if (qm_push_valid && qm_push_queue == queue && qm_push_gen == queue_gen[queue]) total++;
+    if (push_head_valid && push_head[PUSH_Q+:JF_QUEUE_AW] == queue &&
+        push_head[PUSH_GEN+:JF_GEN_W] == queue_gen[queue])
+      total++;
     for (int k = 0; k < JF_PUSH_FIFO_DEPTH; k++) begin
       slot = push_fifo_read + JF_PUSH_FIFO_AW'(k);
       if ((JF_PUSH_FIFO_AW + 1)'(k) < push_fifo_level &&
@@ -301,6 +308,8 @@ bind jf_pifo_top jf_pifo_inv_chk u_pifo_inv_chk (
     .qm_push_valid   (qm_push_valid),
     .qm_push_queue   (qm_push_queue),
     .qm_push_gen     (qm_push_gen),
+    .push_head_valid (u_aft.push_head_valid_q),
+    .push_head       (u_aft.push_head_q),
     .push_fifo_read  (u_aft.u_push_fifo.rd_ptr),
     .push_fifo_level (u_aft.u_push_fifo.level),
     .push_fifo_mem   (u_aft.u_push_fifo.mem),
