@@ -116,6 +116,8 @@ void Model::reset(uint64_t cycle) {
   order_ref_ = 0;
   order_ref_sp_.fill(int64_t(1) << 39);
   window_ = Window();
+  force_  = Window();
+  window_op_ = WindowOp();
   window_history_.fill(Window());
   arrivals_.clear();
   pipeline_.clear();
@@ -273,7 +275,7 @@ uint32_t Model::occupancy(uint32_t q) const {
 
 void Model::begin_cycle(uint64_t cycle) {
   cycle_                                           = cycle;
-  window_history_[cycle % window_history_.size()] = window_;
+  window_history_[cycle % window_history_.size()] = force_;
   have_tree_op_                                    = false;
   have_qop_                                        = false;
   credit_in_                                       = 0;
@@ -584,13 +586,18 @@ void Model::process_qop() {
 
 void Model::clamp_entry(uint32_t wide, uint32_t &wide_out, uint32_t &key_out,
                         int &clamp_out) const {
+  clamp_against(force_, wide, wide_out, key_out, clamp_out);
+}
+
+void Model::clamp_against(const Window &w, uint32_t wide, uint32_t &wide_out, uint32_t &key_out,
+                          int &clamp_out) const {
   clamp_out = CLAMP_NONE;
   if (policy_ == POL_SP) {
     uint32_t cls   = (wide >> 29) & 7;
     uint32_t round = wide & ROUND_MASK;
-    if (window_.n[cls] != 0) {
-      uint32_t low  = (window_.rh[cls] - SP_WINDOW_SPAN) & ROUND_MASK;
-      uint32_t high = (window_.rb[cls] + SP_WINDOW_SPAN) & ROUND_MASK;
+    if (w.n[cls] != 0) {
+      uint32_t low  = (w.rh[cls] - SP_WINDOW_SPAN) & ROUND_MASK;
+      uint32_t high = (w.rb[cls] + SP_WINDOW_SPAN) & ROUND_MASK;
       if (sdiff29(round, low) < 0) {
         round     = low;
         clamp_out = CLAMP_LOW;
@@ -605,8 +612,8 @@ void Model::clamp_entry(uint32_t wide, uint32_t &wide_out, uint32_t &key_out,
   }
   wide_out = wide;
   if (size_at_start_ != 0) {
-    uint32_t low  = window_.high - WINDOW_SPAN;
-    uint32_t high = window_.base + WINDOW_SPAN;
+    uint32_t low  = w.high - WINDOW_SPAN;
+    uint32_t high = w.base + WINDOW_SPAN;
     if (sdiff32(wide, low) < 0) {
       wide_out  = low;
       clamp_out = CLAMP_LOW;
@@ -659,9 +666,16 @@ void Model::process_tree_op() {
     young         = *entry;
   }
 
+  WindowOp window_op;
+  window_op.sp          = sp;
+  window_op.empty_start = size_at_start_ == 0;
+  window_op.have_root   = have_root;
+  if (have_root) window_op.root = root;
+  window_op.have_young = young_present;
+  if (young_present) window_op.young = young;
+
   if (!have_tree_op_) {
-    update_window(false, nullptr, false, nullptr, have_root ? &root : nullptr,
-                  young_present ? &young : nullptr);
+    end_window_cycle(window_op);
     last_op_kind_ = 0;
     return;
   }
@@ -853,13 +867,14 @@ void Model::process_tree_op() {
       if (record_inserts)
         insert_log.push_back(InsertRecord{cycle_, kind, expect_queue, wide, wide_out, key_out,
                                           clamp, size_at_start_ == 0, stale, took_last,
-                                          window_.base, window_.high});
+                                          force_.base, force_.high});
       if (clamp != CLAMP_NONE) {
         counters.clamps++;
         note(sp ? (clamp == CLAMP_LOW ? "sp_clamp_low" : "sp_clamp_high")
                 : (clamp == CLAMP_LOW ? "clamp_low" : "clamp_high"));
       }
-      if (!sp && size_at_start_ != 0 && (wide_out >> 16) != (window_.base >> 16))
+      note_window_lag(wide, clamp);
+      if (!sp && size_at_start_ != 0 && (wide_out >> 16) != (force_.base >> 16))
         note("key_wrap");
     }
     if (desc) {
@@ -882,7 +897,7 @@ void Model::process_tree_op() {
     entered.wide     = (have_expect && key == key_out)
                            ? wide_out
                            : (sp ? (((key >> 13) & 7) << 29) | (key & 0x1FFF)
-                                 : unwrap_base(key, window_.base));
+                                 : unwrap_base(key, force_.base));
     entered.inserted = cycle_;
     entered.seq      = next_seq_++;
     entered.has_desc = desc != nullptr;
@@ -910,13 +925,16 @@ void Model::process_tree_op() {
     turn_pop_cycle_ = UINT64_MAX;
   }
 
-  update_window(inserted, inserted ? &entered : nullptr, popped, popped ? &taken : nullptr,
-                have_root ? &root : nullptr, young_present ? &young : nullptr);
+  window_op.inserted = inserted;
+  if (inserted) window_op.entered = entered;
+  window_op.popped = popped;
+  if (popped) window_op.taken = taken;
+  end_window_cycle(window_op);
   if (trace)
     printf("MODEL %llu op %d pop q%u k%04x ins q%u k%04x w%08x | base %08x high %08x size %zu root %04x\n",
            (unsigned long long)cycle_, kind, popped ? taken.queue : 0, popped ? taken.key : 0,
            inserted ? entered.queue : 0, inserted ? entered.key : 0, inserted ? entered.wide : 0,
-           window_.base, window_.high, tree_.size(), root_key());
+           force_.base, force_.high, tree_.size(), root_key());
 }
 
 // Live keys must stay inside the window the modular compare can order
@@ -959,12 +977,68 @@ uint32_t Model::visible_classes() const {
   return classes;
 }
 
-void Model::update_window(bool inserted, const TreeEntry *entered, bool popped,
-                          const TreeEntry *taken, const TreeEntry *root_before,
-                          const TreeEntry *young_before) {
-  bool empty_start = size_at_start_ == 0;
+// The registers take in the op of the previous cycle, and the window in
+// force then adds this cycle's entry
+void Model::end_window_cycle(const WindowOp &op) {
+  update_window(window_op_);
+  window_op_ = op;
+  window_in_force();
+}
 
-  if (policy_ != POL_SP) {
+void Model::window_in_force() {
+  const WindowOp &op = window_op_;
+  force_             = window_;
+  force_.count       = uint32_t(tree_.size());
+  if (!op.inserted) return;
+  if (!op.sp) {
+    if (op.empty_start) {
+      force_.base = op.entered.wide;
+      force_.high = op.entered.wide;
+    } else {
+      force_.base = min32(window_.base, op.entered.wide);
+      force_.high = max32(window_.high, op.entered.wide);
+    }
+    return;
+  }
+  uint32_t cls   = (op.entered.wide >> 29) & 7;
+  uint32_t round = op.entered.wide & ROUND_MASK;
+  if (window_.n[cls] == 0) {
+    force_.rb[cls] = round;
+    force_.rh[cls] = round;
+  } else {
+    force_.rb[cls] = min29(window_.rb[cls], round);
+    force_.rh[cls] = max29(window_.rh[cls], round);
+  }
+  force_.n[cls]++;
+}
+
+// Cases where the window in force clamps other than a window that had
+// already taken in the op of the cycle before
+void Model::note_window_lag(uint32_t wide, int clamp) {
+  Window current = window_;
+  std::swap(current, window_);
+  update_window(window_op_);
+  std::swap(current, window_);
+  uint32_t wide_now = 0;
+  uint32_t key_now  = 0;
+  int      clamp_now = CLAMP_NONE;
+  clamp_against(current, wide, wide_now, key_now, clamp_now);
+  bool sp = policy_ == POL_SP;
+  if (clamp_now != clamp) note(sp ? "sp_clamp_by_lag" : "clamp_by_lag");
+  uint32_t cls = (wide >> 29) & 7;
+  if (sp && clamp != CLAMP_NONE && current.n[cls] == 0) note("sp_clamp_emptied_class");
+}
+
+void Model::update_window(const WindowOp &op) {
+  const TreeEntry *entered      = op.inserted ? &op.entered : nullptr;
+  const TreeEntry *taken        = op.popped ? &op.taken : nullptr;
+  const TreeEntry *root_before  = op.have_root ? &op.root : nullptr;
+  const TreeEntry *young_before = op.have_young ? &op.young : nullptr;
+  bool inserted                 = op.inserted;
+  bool popped                   = op.popped;
+  bool empty_start              = op.empty_start;
+
+  if (!op.sp) {
     if (inserted) {
       if (empty_start) {
         window_.base = entered->wide;

@@ -432,7 +432,7 @@ public:
 
   // Introspection for tests and figures
   const Sizes &sizes() const { return sizes_; }
-  const Window &window() const { return window_; }
+  const Window &window() const { return force_; }
   uint64_t cycle() const { return cycle_; }
   uint32_t policy() const { return policy_; }
   bool drain() const { return drain_; }
@@ -567,9 +567,28 @@ private:
   int64_t order_of(uint32_t key, bool sp);
   TreeMap::iterator find_entry(uint32_t key, uint32_t queue, uint32_t gen, uint32_t index);
 
+  // Window registers, which take in each cycle's op a cycle late, and the
+  // window in force, which adds the entry of the previous cycle
   Window window_;
+  Window force_;
   std::array<Window, 16> window_history_;
   const Window &window_during(uint64_t cycle) const;
+
+  struct WindowOp {
+    bool      sp          = false;
+    bool      empty_start = true;
+    bool      inserted    = false;
+    TreeEntry entered;
+    bool      popped      = false;
+    TreeEntry taken;
+    bool      have_root   = false;
+    TreeEntry root;
+    bool      have_young  = false;
+    TreeEntry young;
+  };
+  WindowOp window_op_;
+  void end_window_cycle(const WindowOp &op);
+  void window_in_force();
 
   std::deque<HeadArrival> arrivals_;
   std::deque<PendingBeat> pipeline_;
@@ -634,8 +653,10 @@ private:
   void process_qop();
   void process_tree_op();
   void process_commit();
-  void update_window(bool inserted, const TreeEntry *entered, bool popped, const TreeEntry *taken,
-                     const TreeEntry *root_before, const TreeEntry *young_before);
+  void update_window(const WindowOp &op);
+  void note_window_lag(uint32_t wide, int clamp);
+  void clamp_against(const Window &w, uint32_t wide, uint32_t &wide_out, uint32_t &key_out,
+                     int &clamp_out) const;
   void clamp_entry(uint32_t wide, uint32_t &wide_out, uint32_t &key_out, int &clamp_out) const;
   uint32_t rank_of(const EnqFields &beat, uint64_t time_ns, bool head_pre, uint32_t q,
                    const Window &w);

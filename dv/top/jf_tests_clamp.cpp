@@ -861,4 +861,53 @@ JF_TEST(cl4_clamp_counter) {
   expect(h, h.read(REG_CNT_CLAMPS) == before, "CNT_CLAMPS moved under SRPT");
 }
 
+// Queues of one lane each hold a head and a second descriptor under EDF, the
+// heads 1,000 ticks apart and each second descriptor 500 ticks above the
+// ceiling of the head two lanes down. Released together, the heads pop one
+// per cycle as REPLACEs, and each refill enters two cycles after the pop
+// that moved the root past the base in force. It lies above that ceiling and
+// below the ceiling of a window that had already taken in the pop, so it is
+// clamped HIGH only because the window in force lags the root by a cycle.
+JF_TEST(rv1_window_lag_global) {
+  h.reset();
+  h.set_policy(POL_EDF);
+  h.model().record_inserts = true;
+  const uint32_t lanes   = 6;
+  const uint32_t spacing = 1000;
+  const uint32_t spill   = queue_at(7);
+  int            high    = 0;
+
+  for (int round = 0; round < 4; round++) {
+    // Round 2 puts the 16-bit wrap of the keys inside the burst
+    if (round == 2) h.time_base = (uint64_t(0x1FFFF) << 6) - (uint64_t(3 * spacing) << 6);
+    exhaust_credits(h, spill);
+    size_t from = h.model().insert_log.size();
+    for (uint32_t lane = 0; lane < lanes; lane++) {
+      uint32_t queue = queue_at(lane);
+      h.qwrite(queue, REG_QBUDGET, lane * spacing);
+      h.send(queue, 64);
+      h.qwrite(queue, REG_QBUDGET, lane * spacing + uint32_t(WINDOW_SPAN) + 500 - 2 * spacing);
+      h.send(queue, 64);
+    }
+    commit_sent(h);
+    h.mac_return(lanes);
+    h.run(200);
+    for (size_t i = from; i < h.model().insert_log.size(); i++) {
+      const Model::InsertRecord &record = h.model().insert_log[i];
+      if (record.kind == OP_REPLACE && !record.last_pop && !record.stale_pop &&
+          record.clamp == CLAMP_HIGH)
+        high++;
+    }
+    expect_clamp_count(h, "after the burst");
+    restore_credits(h);
+    h.settle();
+  }
+
+  char line[160];
+  snprintf(line, sizeof(line), "window_lag test=%s refills_clamped_high=%d", h.test_name.c_str(),
+           high);
+  h.metric(line);
+  h.require_cover("clamp_by_lag", 8);
+}
+
 }  // namespace jf

@@ -57,7 +57,8 @@ TOP_SMALL_TESTS := corner_enq_last_pop corner_push_replace corner_key_wrap corne
                    rate_same_path \
                    pp1_srpt_link_before_pop pp2_enq_beside_other_pop pp3_srpt_same_queue_pops \
                    pp4_srpt_stale_replace pp5_srpt_flush_root pp6_srpt_policy_change \
-                   cl1_sp_class_refill cl2_sp_late_link cl3_refill_key_wrap cl4_clamp_counter
+                   cl1_sp_class_refill cl2_sp_late_link cl3_refill_key_wrap cl4_clamp_counter \
+                   rv1_window_lag_global
 TOP_SMALL_RANDOM := rand_host rand_sp rand_wfq rand_edf rand_srpt rand_mix
 TOP_FULL_TESTS  := corner_all_queues corner_push_replace_full dr08_walker_progress \
                    dr11_srpt_saturation sr2_wfq_alternate sr5_sp_subtree_rate \
