@@ -225,3 +225,43 @@ waiting head arrival, a flush of the root's queue with its pop in flight, and
 a policy change on a drained tree, and found that each held. They are run by
 pp3_srpt_same_queue_pops, corner_enq_last_pop, pp4_srpt_stale_replace,
 pp5_srpt_flush_root and pp6_srpt_policy_change.
+
+8 Review of the window that follows the tree a cycle late
+=========================================================
+
+The window update moved out of the cycle of the op, so that no signal leaves
+the rank engine and returns to it in the same cycle. The rank engine
+registers the observed ops and the root, the tracker registers the clamped
+rank of every entering entry, and the clamp tests each key against the
+window registers widened by the entry of the previous cycle. The changed
+plan was reviewed by a reviewer who had no part in it and worked from the
+requirements and that plan only. The reviewer worked through a pop of the
+minimum in the cycle a clamped key enters, the first key after the tree
+empties, a young entry skipped by a pop in the cycle after it entered, two
+clamped entries at both edges in consecutive cycles, keys across the 16-bit
+wrap at the window edge and a policy change on a drained tree, and found
+that each held the window invariant with exact 16-bit and 13-bit compares.
+The findings are listed below.
+
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  Pops of 100 and 200 in consecutive cycles,   minor    None in the design, because the window in  rv1_window_lag_global (the
+   then a key of 32,900 over 32,000: the                 force is never wider than the tree allows. ``clamp_by_lag`` cover of the
+   window in force still has base 100, so the            The interface specification, section 7,    model), rank_full and rank_small
+   key is clamped HIGH to 32,867 where the               states the lag, including a class whose    (covers of global and SP clamps
+   released rule left it alone. Under SP a               last entry popped in the cycle before,     made only by the lag and of an SP
+   class whose last entry popped in the cycle            and the model follows it.                  clamp against an emptied class)
+   before is not yet empty, and its next key is
+   clamped against the old rounds
+2  A wide rank exactly 2^16 below the floor is  minor    The specification counts every entering    rank_full and rank_small (covers of
+   clamped LOW with its 16-bit key unchanged,            wide rank outside the window, whatever its clamps that leave the key or round
+   and the released text did not say whether             key, and states that the SRPT saturation   unchanged), cl4_clamp_counter (SRPT
+   CNT_CLAMPS counts it, nor that the SRPT               is not a clamp.                            counter holds)
+   saturation is no clamp
+== ============================================ ======== ========================================== ===================================
+
+The reviewer noted that a policy change on a drained tree holds by zero
+cycles of margin if the window update took the policy from an earlier stage
+than the POLICY register. The rank engine registers the SP mode with the
+observed op, so each op is taken in under the policy of its own cycle.

@@ -244,7 +244,8 @@ be the acceptance cycle and *c* = *a* + 5 the commit cycle of a beat of queue
 descriptors accepted before cycle *c* and pops decided before cycle *c*. The
 wide rank *w* of the beat is computed as follows. ``base`` is the global window
 base and ``rb[k]`` the round base of SP class *k*, both as registered during
-cycle *c* - 1 (section 7). Additions are modulo 2^32, or 2^29 for SP rounds.
+cycle *c* - 1, as in force in that cycle (section 7.2). Additions are modulo
+2^32, or 2^29 for SP rounds.
 
 ====== =========================================================================
 Policy Wide rank of the beat
@@ -275,69 +276,105 @@ class take turns.
 7 Key window
 ============
 
-7.1 Global window
------------------
-
-Outside SP every key entering the tree is clamped into a window, so that all
-live keys stay within 2^15 - 1 of each other and the modular comparison stays
-exact. The window is kept in two 32-bit registers, ``base`` and ``high``. Let
-``empty(t)`` be true when the tree holds no entry at the start of cycle *t*,
-and ``root(t)`` be the smallest key among all entries, young ones included, at
-the start of cycle *t*. Define ``unwrap(k) = base + sext32(k - base[15:0])``.
-
-An entry with wide rank *w* that enters the tree in cycle *t* is clamped as
-follows.
-
-* If ``empty(t)``, *w* is not clamped.
-* Otherwise, with ``lo = high - 32767`` and ``hi = base + 32767``, a *w*
-  below ``lo`` becomes ``lo``, and otherwise a *w* above ``hi`` becomes
-  ``hi``.
-
-At the end of every cycle *t*, with *w'* the clamped rank of an entry entering
-in *t*:
-
-* if an entry enters and ``empty(t)``, both ``base`` and ``high`` become *w'*;
-* if an entry enters otherwise, ``high`` becomes max(high, *w'*) and ``base``
-  becomes min(unwrap(root(t)), *w'*);
-* if no entry enters and the tree is not empty, ``base`` becomes
-  unwrap(root(t));
-* otherwise both hold.
-
-``base`` is therefore never above the smallest live key and trails it by at
-most one operation. A key below the window is raised only as far as needed to
-keep the span, and a key above it is lowered to the ceiling. Both registers
-reset to zero and follow these rules only outside SP. Under SP they hold.
-WINDOW_BASE reads ``root`` (section 10).
-
-7.2 SP class windows
+7.1 Window registers
 --------------------
 
-Under SP each class *k* keeps a live count ``n[k]``, a round base ``rb[k]``
-and a round high ``rh[k]`` (29 bits). An entry of class *k* with wide round
-*r* entering in cycle *t* is not clamped when ``n[k]`` is zero. Otherwise an
-*r* below ``rh[k] - 4095`` becomes that value, and otherwise an *r* above
-``rb[k] + 4095`` becomes that value, with rounds compared modulo 2^29 as in
-section 5.1. At the end of the cycle:
+Every key entering the tree is clamped into a window, so that all live keys
+stay within 2^15 - 1 of each other outside SP, and every live round of an SP
+class within 2^12 - 1 of the others of its class. The window is kept in
+registers that take in the tree one cycle late. Outside SP these are two
+32-bit registers, ``base`` and ``high``. Under SP each class *k* has a live
+count ``n[k]``, a round base ``rb[k]`` and a round high ``rh[k]`` (29 bits).
 
-* an entering entry sets ``rb[k]`` and ``rh[k]`` to its clamped round *r'*
-  when ``n[k]`` was zero, and otherwise lowers ``rb[k]`` to *r'* and raises
-  ``rh[k]`` to *r'* where that moves them;
-* a POP or REPLACE that takes an entry of class *j* with round *p* sets
+Let ``empty(t)`` be true when the tree holds no entry at the start of cycle
+*t*, and ``root(t)`` be the smallest key among all entries, young ones
+included, at the start of cycle *t*. Define ``unwrap(k) = base + sext32(k -
+base[15:0])``. Let *w'* be the clamped wide rank of an entry that entered the
+tree in cycle *t* - 1. At the end of every cycle *t*, the registers outside
+SP are updated as follows, where ``base`` on the right is the value during
+cycle *t*.
+
+* If an entry entered in *t* - 1 and ``empty(t - 1)``, both ``base`` and
+  ``high`` become *w'*.
+* If an entry entered in *t* - 1 otherwise, ``high`` becomes max(high, *w'*)
+  and ``base`` becomes min(unwrap(root(t - 1)), *w'*).
+* If no entry entered in *t* - 1 and the tree was not empty at the start of
+  *t* - 1, ``base`` becomes unwrap(root(t - 1)).
+* Otherwise both hold.
+
+The SP registers are updated at the end of cycle *t* from the op of cycle
+*t* - 1 as follows.
+
+* An entering entry of class *k* with clamped round *r'* sets ``rb[k]`` and
+  ``rh[k]`` to *r'* when ``n[k]`` is zero, and otherwise lowers ``rb[k]`` to
+  *r'* and raises ``rh[k]`` to *r'* where that moves them.
+* A POP or REPLACE that took an entry of class *j* with round *p* sets
   ``rb[j]`` to the unwrapped *p*, ``rb[j] + sext29(p - rb[j][12:0])`` with
-  the difference taken as a signed 13-bit value, except that it sets it to
-  the unwrapped round *y* of a young entry of class *j* that the pop skipped
-  when *y* is below *p*;
-* when both apply to one class in one cycle (a REPLACE of the same class),
-  ``rb`` becomes the lower of *r'* and the value that the pop sets;
-* ``n[k]`` counts the entries of class *k* in the tree.
+  the difference taken as a signed 13-bit value. When the root head was
+  young in *t* - 1, the pop skipped it, and it is of class *j* with a round
+  *y* below *p*, ``rb[j]`` is set to the unwrapped *y* instead.
+* When both apply to one class (a REPLACE of the same class), ``rb`` becomes
+  the lower of *r'* and the value that the pop sets.
+* ``n[k]`` counts the entries of class *k* in the tree at the start of cycle
+  *t*, so during cycle *t* it counts the tree as it stood at the start of *t*
+  - 1.
 
-All SP window state resets to zero and follows these rules only under SP.
-Outside SP it holds.
+Rounds are compared modulo 2^29 as in section 5.1, and min and max follow the
+comparisons of section 5.1 for wide ranks. The policy that decides which set
+of registers follows an op is the one in force in the cycle of the op. All
+registers reset to zero. The set of the other policy holds.
 
-7.3 Clamp counter
------------------
+7.2 Window in force
+-------------------
 
-Every entering key that the clamp changes increments CNT_CLAMPS once.
+The window in force during cycle *t* is formed from the registers and the
+entry of cycle *t* - 1, which the registers take in only at the end of *t*.
+Outside SP, with *w'* the clamped wide rank of that entry:
+
+* if no entry entered in *t* - 1, ``base_f = base`` and ``high_f = high``;
+* if it entered and ``empty(t - 1)``, ``base_f = high_f = w'``;
+* otherwise ``base_f = min(base, w')`` and ``high_f = max(high, w')``.
+
+Under SP, for class *k*, with *r'* the clamped round of an entry of class *c*
+that entered in *t* - 1:
+
+* class *k* is empty in force when ``n[k]`` is zero and no entry of class *k*
+  entered in *t* - 1;
+* for *k* = *c* and ``n[k]`` zero, ``rb_f[k] = rh_f[k] = r'``;
+* for *k* = *c* otherwise, ``rb_f[k] = min(rb[k], r')`` and ``rh_f[k] =
+  max(rh[k], r')``;
+* for every other class, ``rb_f[k] = rb[k]`` and ``rh_f[k] = rh[k]``.
+
+The window in force does not take in the pop of cycle *t* - 1. ``base_f``
+and ``rb_f`` can therefore stand below the smallest live key, which lowers the
+ceiling of the clamp for one cycle more than the tree alone would. For the
+same reason a class whose last entry was popped in *t* - 1 is not empty in
+force during *t*, and a key of that class entering in *t* is clamped against
+the rounds of the popped entries.
+
+7.3 Clamp
+---------
+
+An entry with wide rank *w* that enters the tree in cycle *t* is clamped
+against the window in force during *t* as follows.
+
+* Outside SP, if ``empty(t)``, *w* is not clamped. Otherwise, with ``lo =
+  high_f - 32767`` and ``hi = base_f + 32767``, a *w* below ``lo`` becomes
+  ``lo``, and otherwise a *w* above ``hi`` becomes ``hi``.
+* Under SP, an entry of class *k* with wide round *r* is not clamped when
+  class *k* is empty in force. Otherwise an *r* below ``rh_f[k] - 4095``
+  becomes that value, and otherwise an *r* above ``rb_f[k] + 4095`` becomes
+  that value.
+
+Every entering wide rank that lies below ``lo`` or above ``hi`` (or whose
+round lies outside the class limits) increments CNT_CLAMPS once, even where
+its 16-bit key is unchanged. The saturation of an SRPT key (section 6) is not
+a clamp and is not counted. WINDOW_BASE reads ``root`` (section 10).
+
+Because keys only enter inside the window in force and pops remove the
+smallest, every live key lies between ``base_f`` and ``high_f`` in every
+cycle, and ``high_f - base_f`` never exceeds 32,767. Under SP the same holds
+per class with 4,095.
 
 8 Ordering of concurrent requests
 =================================
@@ -463,7 +500,7 @@ Offset Name          Type Reset        Content
 0x050  CNT_DISABLED  RO   0            beats answered DISABLED
 0x054  CNT_POPS      RO   0            live pops (descriptors popped for the dequeue stream)
 0x058  CNT_STALE     RO   0            stale pops
-0x05C  CNT_CLAMPS    RO   0            keys changed by the clamp
+0x05C  CNT_CLAMPS    RO   0            entering ranks clamped (section 7.3)
 0x060  CNT_FLUSHED   RO   0            descriptors discarded by flushes
 0x080  QSEL          RW   0            31:0 queue selected for 0x084 to 0x09C
 ====== ============= ==== ============ ===============================================

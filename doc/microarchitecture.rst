@@ -142,6 +142,21 @@ dequeue state       decision cycle                   decision of cycle *t* - 1
 head mark           op cycle                         none
 =================== ================================ =========================
 
+The read address of *C* is a select between two tree outputs, *A* (a
+register of the tree) and *B* (behind the compare that picks it in the tree),
+and its select is an AND of registers: the candidate valid, the turn and the
+push FIFO head valid of the tracker, ``deq_grant`` of the handoff, and the
+ready and young flags of the tree. It cannot be a register itself, because
+*C* is known only in cycle *t* - 1. Registering it would put the decision in
+cycle *t* + 1 and break one pop per cycle, and reading both *A* and *B*
+would double the tables and the two arrays of ``jf_qm``.
+
+The oldest waiting push sits in a register in front of the push FIFO, so the
+push clamp and the op start from flip-flops. A head arrival that finds the
+register free, or freed in that cycle, and the FIFO empty goes straight into
+the register, so it waits from the same cycle as through the FIFO. The
+almost-full flag counts the register with the FIFO.
+
 The head mark needs no forwarding. A write in cycle *t* - 1 installs the live
 head of its queue, which is young in cycle *t*, so a live pop in *t* never
 takes it, and a stale pop does not use the mark.
@@ -178,8 +193,8 @@ refill raw key (next word, or the low   compares of the refill key along the hea
 bits of enqueue units less head mark)
 refill clamp outcome (pair tests of     override of the refill compares, after the
 section 5.5), SRPT saturation           forwarded-head select
-clamped keys, new dequeue state, new    tree node data, window update, dequeue state,
-head mark                               head mark, decision bus
+clamped keys, new dequeue state, new    tree node data, entry register of the window,
+head mark                               dequeue state, head mark, decision bus
 ======================================= ==================================================
 
 5 Inter-unit signals
@@ -365,54 +380,52 @@ tree_second_valid   tree   1
 tree_second_entry   tree   47   *B*
 tree_count          tree   16   entries in the tree
 tree_empty          tree   1    no entry
-aft_enter_wkey      aft    32   clamped wide rank of the entry inserted now
-rank_base_w         rank   32   global window registers
+aft_enter_wkey      aft    32   register, clamped wide rank of the entry of the
+                                previous cycle
+rank_base_w         rank   32   global window in force (base_f, high_f)
 rank_high_w         rank   32
-rank_sp_rb          rank   232  eight 29-bit round bases, class 0 lowest
-rank_sp_rh          rank   232  eight 29-bit round highs
-rank_sp_empty       rank   8    n[k] is zero
-rank_base_new       rank   32   registers behind rank_base_w, which is the lower
-rank_base_old       rank   32   of the two when rank_base_pick_old is set
-rank_base_pick_old  rank   1    rank_base_w is rank_base_old
-rank_high_new       rank   32   the same for rank_high_w, the higher of the two
-rank_high_old       rank   32
-rank_high_pick_old  rank   1
-rank_sp_rb_new      rank   232  the same for every round base and round high
-rank_sp_rb_old      rank   232
-rank_sp_rb_pick_old rank   8
-rank_sp_rh_new      rank   232
-rank_sp_rh_old      rank   232
-rank_sp_rh_pick_old rank   8
+rank_sp_rb          rank   232  class windows in force, eight 29-bit values,
+rank_sp_rh          rank   232  class 0 lowest
+rank_base_q         rank   32   window registers (base, high)
+rank_high_q         rank   32
+rank_sp_rb_q        rank   232  class round base and round high registers
+rank_sp_rh_q        rank   232
+rank_sp_empty_q     rank   8    register, n[k] is zero
 deq_grant           deq    1    a pop may be issued in this cycle
 aft_pop_index       aft    15   with aft_pop_valid and aft_pop_queue
 aft_pop_key         aft    16
 aft_pop_payload     aft    30   payload of the popped entry
 =================== ====== ==== ===================================================
 
-The clamp module computes, from a wide rank, the policy, the window registers,
-the SP class counts (``rank_sp_empty``) and ``tree_empty``, the final 16-bit
-key, the raw 16-bit key, the clamp outcome and the clamped wide rank. In the compare the tree treats a LOW
-outcome as smaller and a HIGH outcome as larger than every entry (under SP,
-than every entry of the same class).
+The clamp module computes, from a wide rank, the policy, the window
+registers, the entry register of the tracker and ``tree_empty``, the final
+16-bit key, the raw 16-bit key, the clamp outcome and the clamped wide rank.
+In the compare the tree treats a LOW outcome as smaller and a HIGH outcome as
+larger than every entry (under SP, than every entry of the same class).
 
-Each window value is held as a pair of registers and a pick, because the
-clamped rank of an entering entry arrives late and is registered as it is
-(``jf_rank_window``). The clamp tests the key against both registers of the
-pair, each test being the sign of one sum with the span folded into a
-constant (*w* - high + span, and *w* - base - span - 1), and the pick selects
-the sign bit. The pick compare then runs beside the look-ahead read instead
-of ahead of the clamp. The window limits that replace a clamped key
-(high - span and base + span) are also formed from both registers and picked
-last. The class bits of the clamped rank reach the SP live counts
-(``n[k]``) in the same cycle, so no carry chain may follow the pick compare.
-Under SP the class of a refill arrives with the next-word read, so every class
-tests the round against both registers of its pairs and forms its limits. The
-picks select only the outcome bits of their own class, and the class then
-selects an outcome bit of each test, the limits and the picks that choose
-between them. A pick therefore never drives the fan-out of a limit ahead of
-the clamp outcome.
-The tracker reads only the registers and picks of each pair, and the picked
-values ``rank_base_w`` to ``rank_sp_rh`` serve the rank engine alone.
+The window follows the tree one cycle late (interface specification, section
+7). The rank engine registers every tree and op signal that it observes,
+together with the SP mode, before any logic, and the tracker registers the
+clamped wide rank of every entering entry with a valid bit and ``tree_empty``
+of its cycle (``enter_valid_q``, ``enter_fresh_q``, ``enter_wkey_q``, sent as
+``aft_enter_wkey``). The window update in ``jf_rank_window`` then starts from
+registers only and has a whole cycle. No signal leaves a unit and returns to
+it in the same cycle, and every window signal that reaches the clamp compare
+in the tracker is a register of the rank engine or of the tracker.
+
+The clamp widens the registers by the entry register itself. Which of the two
+candidates sets each bound (the register, or the entry of the previous cycle)
+is picked by a 16-bit compare (13-bit under SP, for the entry's class only)
+of registers, which runs beside the look-ahead read. The key is tested
+against both candidates, each test being the sign of one sum with the span
+folded into a constant (*w* - high + span, and *w* - base - span - 1), and
+the pick selects the sign bit. The window limits that replace a clamped key
+(high - span and base + span) are formed from both candidates and picked
+last. Under SP the class of a refill arrives with the next-word read, so
+every class tests the round against its own registers and forms its limits,
+and the class selects the outcome bits and limits last. The rank engine forms
+the same window in force from the same registers for its rank functions and
+for the bound checkers (``rank_base_w`` to ``rank_sp_rh``).
 
 The tracker sends the tree both keys that an operation may insert, the head
 arrival's and the refill's, each with its clamp outcome, and

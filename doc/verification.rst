@@ -315,12 +315,13 @@ seen at the observation interfaces, so it is reached by stimulus and judged by
 the pop order and keys only.
 
 The key window is also driven where it moved in the cycle before a key
-enters, so a clamp that uses the window of the previous cycle, or pairs the
-two registers from different cycles, gives a different key. Each case reads
-CNT_CLAMPS, and each test compares the model's clamp with its own reading of
-the interface specification, section 7.1. A test fails when the block did not
-put the moving insert and the entering key in consecutive cycles, because the
-case then loses its point.
+enters, so a clamp that leaves out the entry of the previous cycle, or takes
+in a pop that the window in force does not yet hold, gives a different key.
+Each case reads CNT_CLAMPS, and each test compares the model's clamp with its
+own reading of the interface specification, section 7. A test fails when the
+block did not put the moving insert and the entering key in consecutive
+cycles, because the case then loses its point. ``rv1_window_lag_global``
+drives the lag of the window in force behind the root.
 
 =========================== ====== =============================================
 Test                        Build  Point
@@ -349,6 +350,15 @@ tr3_clamp_low_other_bits    small  Under EDF, live keys at 0x7F00 and 0x8100,
                                    far below or far above. A key clamped LOW
                                    pops first and one clamped HIGH pops last,
                                    with equal keys in either order.
+rv1_window_lag_global       small  Under EDF, six queues hold heads 1,000
+                                   ticks apart and second descriptors 500
+                                   ticks above the ceiling of the head two
+                                   queues down, and pop one per cycle as
+                                   REPLACEs, four times, once across the
+                                   16-bit wrap. Needs ``clamp_by_lag`` (a
+                                   clamp that a window which had taken in the
+                                   pop of the previous cycle would not make)
+                                   at least 8 times.
 =========================== ====== =============================================
 
 The class windows of SP are not driven at rounds 2^28 away. A round of a
@@ -791,8 +801,14 @@ qm_stale_order     small  seeds 101 to  the same, on seeds that once found a
                                         round again
 rank_full          full   seed 1, 24    ``jf_rank``, ``jf_rank_window`` and
                           phases        ``jf_rank_clamp`` against a C++ model of
-                                        the rank functions, the windows and the
-                                        clamp, every policy in turn
+                                        the rank functions, the window
+                                        registers, the window in force and the
+                                        clamp, every policy in turn. Needs
+                                        global and SP clamps that only the lag
+                                        of the window makes, an SP clamp
+                                        against a class that the previous pop
+                                        emptied, and clamps that leave the
+                                        16-bit key or the 13-bit round unchanged
 rank_small         small  seed 2        the same
 reclaim_full       full   seed 1        ``jf_reclaim`` against a model of the
                                         store, the head table and the push FIFO,
