@@ -198,53 +198,56 @@ register that is low in reset and in the first cycle after it.
 
 The whole block was synthesized and timed with ``make synth`` (Yosys and
 OpenSTA, full build with the RAMs on ASAP7 macros, slow corner, 2,778 ps,
-ideal clocks, no wires) at commit aa342ac, once with every module mapped on
-its own (``SYNTH_FLATTEN=none``, the default) and once with every unit
-mapped as one module (``SYNTH_FLATTEN=units``), as the layout flow maps the
-unit it lays out. No path fails in the first. In the second the paths from
-the high pair register of the rank window through its pick compare, the
-clamp in ``jf_aft`` and the entering rank into the live count of the window
-fail by up to 129.7 ps. The worst path ending in each unit is listed below
-(slack in ps, path of the first mapping).
+ideal clocks, no wires) on the RTL of commit 2a5b7b5 (a working tree that
+differed from it in white space and formatting comments only), once with
+every module mapped on its own (``SYNTH_FLATTEN=none``, the default) and once
+with every unit mapped as one module (``SYNTH_FLATTEN=units``), as the layout
+flow maps the unit it lays out. No path fails in either. The worst path ending in each
+unit is listed below (slack in ps, path of the second mapping).
 
 ========== ========== ========== ======================================================
 Unit       none       units      Worst path ending in the unit
 ========== ========== ========== ======================================================
-jf_tree    +264.4     +53.3      index register of the popped entry in ``jf_aft``, link
-                                 forwarding compare, refill clamp, refill compare and
-                                 level 2 node register in ``jf_tree_ff``
-jf_rank    +262.3     -129.7     window register pair, global high and base sums,
-                                 live count of the window
+jf_tree    +259.9     +217.3     next-word macro read in ``jf_qm``, refill clamp in
+                                 ``jf_aft``, refill compare and level 2 node register
+                                 in ``jf_tree_ff``
+jf_rank    +709.2     +1,004.6   entering rank register of ``jf_aft``, window base in
+                                 force, WFQ start and finish compare, stage 4 rank
 jf_deq     +867.9     +768.5     ``mac_credit_count`` input, grant register
-jf_regs    +1,082.8   +1,192.5   index register of the popped entry, clamp outcome,
-                                 clamp counter event register
-jf_aft     +1,389.7   +1,022.0   payload macro read, dequeue replica write data
-jf_qm      +1,392.2   +1,055.9   dequeue queue address register, occupancy of the
-                                 commit stage
-jf_reclaim +1,447.7   +1,373.3   queue manager register, held entry count
+jf_qm      +1,372.8   +1,088.3   root entry register of the tree, candidate select,
+                                 next-word macro read enable
+jf_aft     +1,164.6   +1,108.4   next-word macro read, refill clamp, entering rank
+                                 register
+jf_regs    +1,117.3   +1,208.7   next-word macro read, clamp outcome, clamp counter
+                                 event register
+jf_reclaim +1,348.3   +1,200.2   queue manager register, held entry count
 outputs    +1,463.6   +1,525.3   FIFO read pointer, ``m_rsp_tdata`` or ``m_deq_tdata``
 ========== ========== ========== ======================================================
 
-The block takes 459,855 cells and 604,863 um2 in the first mapping and
-428,689 cells and 601,788 um2 in the second, of which the tree takes 206,036
-and 184,689 cells. At commit 16aef3d, before the SP class tests of the clamp
-were formed for every class, the two mappings gave +99.6 and +105.7 ps, the
-worst paths of both running from the SP round high register of the rank
-window through the refill clamp into the level 2 node registers. Packing
-narrow arrays several entries to a macro row (microarchitecture document,
-section 7) cut the area from 825,474 um2 at commit 5883d5f.
+The block takes 449,914 cells and 603,751 um2 in the first mapping and
+420,489 cells and 600,917 um2 in the second, of which the tree takes 205,889
+and 186,029 cells. At commit aa342ac the second mapping failed by 129.7 ps on
+a path that left the rank window's register pair, passed the pick compare,
+the clamp in ``jf_aft`` and the entering rank, and returned into the live
+count of the window in the same cycle. The rank engine now registers what it
+observes and the tracker registers the entering rank, so no path leaves a
+unit and returns to it within a cycle, and the rank engine sends the clamp
+registers only (microarchitecture document, section 5.5). At commit 16aef3d,
+before the SP class tests of the clamp were formed for every class, the two
+mappings gave +99.6 and +105.7 ps. Packing narrow arrays several entries to a
+macro row (microarchitecture document, section 7) cut the area from 825,474
+um2 at commit 5883d5f.
 
 The refill key no longer waits for the payload read. The SRPT key is the
 enqueue units less the head mark, both read in ``jf_aft``, and the refill
 decision picks between two finished updates of each flip-flop level node
-(section 2.2). The worst paths into the flip-flop levels now start at the
-window registers of the rank engine. The pick of each window pair is a
-compare of its two registers, and the clamp outcome of the refill key follows
-it before the late override in the tree. Every level keeps its own copy of
+(section 2.2). The worst paths into the flip-flop levels start at the next-word
+read, and the clamp outcome of the refill key, the sign of one 32-bit sum
+against each bound, follows it before the late override in the tree. Every level keeps its own copy of
 the SP mode register, so no single register drives the comparators of the
 whole tree.
 
 The margin of about a tenth of the period that wires will need (about
-280 ps) is not reached on the paths into the flip-flop levels or into the
-live count of the window. The earlier figures were +52.3 ps (``none``, commit
-5883d5f) and -107.8 ps (``units``, commit 09c9d17).
+280 ps) is not reached on the paths into the flip-flop levels, by 20.1 ps in
+the first mapping and 62.7 ps in the second. The earlier figures were +52.3 ps
+(``none``, commit 5883d5f) and -107.8 ps (``units``, commit 09c9d17).

@@ -1488,16 +1488,30 @@ from its draw. When the SP mode copies of the tree moved into
 ``jf_or_mux``, the rows on the moved lines were changed in the same way. The
 table now holds the rows counted below.
 
+When the window update of the rank engine moved a cycle later (commit
+24f5261), the register pairs of the SP class windows went away and with them
+the line of M35, which leaves the run. Row M44 was drawn in its place with
+seed 7 from the datapath lines of the rank engine, ``jf_rank_clamp`` left out
+as before, and swaps the arms of the young-skip select of the taken round in
+``jf_rank_window``. The rows of ``jf_aft``, ``jf_rank`` and
+``jf_rank_window`` moved with their lines (commit ac40b55). The table now
+holds the rows counted below.
+
 =========== ==== ==================================================
 State       Rows Ids
 =========== ==== ==================================================
-live        37   M01 to M04, M06 to M14, M16 to M24, M28 to M36,
-                 M38 to M43
+live        37   M01 to M04, M06 to M14, M16 to M24, M28 to M34,
+                 M36, M38 to M44
 waived      2    M05, M37
-line-gone   4    M15, M25, M26, M27 (not run)
+line-gone   5    M15, M25, M26, M27, M35 (not run)
 no-build    0
-total       43
+total       44
 =========== ==== ==================================================
+
+``dv/mutants/run.py --only`` on the rows of the rank engine and the tracker
+(M01 to M03, M13, M14, M16, M36 and M44), on the RTL of commit 2a5b7b5 with
+the table of commit ac40b55, killed all eight after both clean runs passed
+(21 min 8 s with two jobs on a loaded machine).
 
 ``make mutants MUTANT_JOBS=3`` at commit f945f03, before rows M36 to M43 were
 drawn, gave the outcomes below for the 31 rows run then.
@@ -1779,6 +1793,14 @@ Glucose (``bmc3 -g``) took 248 s for the bounded check against 199 s.
 CaDiCaL (``bmc3 -c``) and ABC's ``dc2`` rewriting ahead of bmc3 were several
 times slower by step 25, and ``smtbmc bitwuzla`` took about 19 s per step
 from step 3 to step 7, so these three runs were stopped early.
+
+The fourteen block jobs passed again after the window update of the rank
+engine moved a cycle later and the push FIFO head moved into a register
+(RTL of commit 2a5b7b5, ``make formal JOBS=2`` with the block jobs only,
+the first ten on a working tree that differed from it in white space and
+formatting comments only). The tree
+jobs were not rerun, because they do not build the rank engine or the
+tracker.
 
 The times are the wall times of one ``make formal JOBS=4`` run at commit
 16aef3d, on an 8-core machine that carried two place-and-route runs and
