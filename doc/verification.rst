@@ -315,12 +315,13 @@ seen at the observation interfaces, so it is reached by stimulus and judged by
 the pop order and keys only.
 
 The key window is also driven where it moved in the cycle before a key
-enters, so a clamp that uses the window of the previous cycle, or pairs the
-two registers from different cycles, gives a different key. Each case reads
-CNT_CLAMPS, and each test compares the model's clamp with its own reading of
-the interface specification, section 7.1. A test fails when the block did not
-put the moving insert and the entering key in consecutive cycles, because the
-case then loses its point.
+enters, so a clamp that leaves out the entry of the previous cycle, or takes
+in a pop that the window in force does not yet hold, gives a different key.
+Each case reads CNT_CLAMPS, and each test compares the model's clamp with its
+own reading of the interface specification, section 7. A test fails when the
+block did not put the moving insert and the entering key in consecutive
+cycles, because the case then loses its point. ``rv1_window_lag_global``
+drives the lag of the window in force behind the root.
 
 =========================== ====== =============================================
 Test                        Build  Point
@@ -349,6 +350,15 @@ tr3_clamp_low_other_bits    small  Under EDF, live keys at 0x7F00 and 0x8100,
                                    far below or far above. A key clamped LOW
                                    pops first and one clamped HIGH pops last,
                                    with equal keys in either order.
+rv1_window_lag_global       small  Under EDF, six queues hold heads 1,000
+                                   ticks apart and second descriptors 500
+                                   ticks above the ceiling of the head two
+                                   queues down, and pop one per cycle as
+                                   REPLACEs, four times, once across the
+                                   16-bit wrap. Needs ``clamp_by_lag`` (a
+                                   clamp that a window which had taken in the
+                                   pop of the previous cycle would not make)
+                                   at least 8 times.
 =========================== ====== =============================================
 
 The class windows of SP are not driven at rounds 2^28 away. A round of a
@@ -791,8 +801,14 @@ qm_stale_order     small  seeds 101 to  the same, on seeds that once found a
                                         round again
 rank_full          full   seed 1, 24    ``jf_rank``, ``jf_rank_window`` and
                           phases        ``jf_rank_clamp`` against a C++ model of
-                                        the rank functions, the windows and the
-                                        clamp, every policy in turn
+                                        the rank functions, the window
+                                        registers, the window in force and the
+                                        clamp, every policy in turn. Needs
+                                        global and SP clamps that only the lag
+                                        of the window makes, an SP clamp
+                                        against a class that the previous pop
+                                        emptied, and clamps that leave the
+                                        16-bit key or the 13-bit round unchanged
 rank_small         small  seed 2        the same
 reclaim_full       full   seed 1        ``jf_reclaim`` against a model of the
                                         store, the head table and the push FIFO,
@@ -1486,16 +1502,30 @@ from its draw. When the SP mode copies of the tree moved into
 ``jf_or_mux``, the rows on the moved lines were changed in the same way. The
 table now holds the rows counted below.
 
+When the window update of the rank engine moved a cycle later (commit
+24f5261), the register pairs of the SP class windows went away and with them
+the line of M35, which leaves the run. Row M44 was drawn in its place with
+seed 7 from the datapath lines of the rank engine, ``jf_rank_clamp`` left out
+as before, and swaps the arms of the young-skip select of the taken round in
+``jf_rank_window``. The rows of ``jf_aft``, ``jf_rank`` and
+``jf_rank_window`` moved with their lines (commit ac40b55). The table now
+holds the rows counted below.
+
 =========== ==== ==================================================
 State       Rows Ids
 =========== ==== ==================================================
-live        37   M01 to M04, M06 to M14, M16 to M24, M28 to M36,
-                 M38 to M43
+live        37   M01 to M04, M06 to M14, M16 to M24, M28 to M34,
+                 M36, M38 to M44
 waived      2    M05, M37
-line-gone   4    M15, M25, M26, M27 (not run)
+line-gone   5    M15, M25, M26, M27, M35 (not run)
 no-build    0
-total       43
+total       44
 =========== ==== ==================================================
+
+``dv/mutants/run.py --only`` on the rows of the rank engine and the tracker
+(M01 to M03, M13, M14, M16, M36 and M44), on the RTL of commit 2a5b7b5 with
+the table of commit ac40b55, killed all eight after both clean runs passed
+(21 min 8 s with two jobs on a loaded machine).
 
 ``make mutants MUTANT_JOBS=3`` at commit f945f03, before rows M36 to M43 were
 drawn, gave the outcomes below for the 31 rows run then.
@@ -1785,6 +1815,14 @@ Glucose (``bmc3 -g``) took 248 s for the bounded check against 199 s.
 CaDiCaL (``bmc3 -c``) and ABC's ``dc2`` rewriting ahead of bmc3 were several
 times slower by step 25, and ``smtbmc bitwuzla`` took about 19 s per step
 from step 3 to step 7, so these three runs were stopped early.
+
+The fourteen block jobs passed again after the window update of the rank
+engine moved a cycle later and the push FIFO head moved into a register
+(RTL of commit 2a5b7b5, ``make formal JOBS=2`` with the block jobs only,
+the first ten on a working tree that differed from it in white space and
+formatting comments only). The tree
+jobs were not rerun, because they do not build the rank engine or the
+tracker.
 
 The times are the wall times of one ``make formal JOBS=4`` run at commit
 16aef3d, on an 8-core machine that carried two place-and-route runs and
