@@ -481,7 +481,7 @@ The global registers are listed below with their reset values.
 ====== ============= ==== ============ ===============================================
 Offset Name          Type Reset        Content
 ====== ============= ==== ============ ===============================================
-0x000  ID            RO   0x4A460100   31:16 0x4A46, 15:8 major, 7:0 minor version
+0x000  ID            RO   0x4A460101   31:16 0x4A46, 15:8 major, 7:0 minor version
 0x004  STATUS        RO   0            bit 0 INIT_DONE, bit 1 DRAINED, bit 2 DRAIN_REQ
 0x008  CONTROL       RW   0            bit 0 DRAIN
 0x00C  POLICY        RW   0            2:0 policy: HOST 0, SP 1, WFQ 2, EDF 3, SRPT 4
@@ -506,8 +506,8 @@ Offset Name          Type Reset        Content
 ====== ============= ==== ============ ===============================================
 
 ID identifies the block by the ASCII characters JF (0x4A46) in its upper half
-and gives the version in its lower half, so this release reads 0x0100 there
-(version 1.0). The counters are 32 bits and wrap. Status values (STATUS,
+and gives the version in its lower half, so this release reads 0x0101 there
+(version 1.1). The counters are 32 bits and wrap. Status values (STATUS,
 CREDIT_BAL, WINDOW_BASE, FREE_COUNT, TREE_COUNT) and counters return a value
 that they held at some cycle between the read address handshake and the read
 response. QUEUE_COUNT resets to, and is capped at, the number of queues of the

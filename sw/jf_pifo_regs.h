@@ -111,10 +111,10 @@
 /* ----------------------------------------------------------------------------
  * Reset values
  * ------------------------------------------------------------------------- */
-#define JF_PIFO_ID_VALUE                0x4A460100u
+#define JF_PIFO_ID_VALUE                0x4A460101u
 #define JF_PIFO_ID_CODE                 0x4A46u
 #define JF_PIFO_VERSION_MAJOR           1u
-#define JF_PIFO_VERSION_MINOR           0u
+#define JF_PIFO_VERSION_MINOR           1u
 #define JF_PIFO_RESET_STATUS            0x00000000u
 #define JF_PIFO_RESET_CONTROL           0x00000000u
 #define JF_PIFO_RESET_POLICY            0x00000000u

@@ -108,7 +108,7 @@ enum Reg : uint32_t {
   REG_QPOPS        = 0x09C
 };
 
-constexpr uint32_t ID_VALUE          = 0x4A460100u;
+constexpr uint32_t ID_VALUE          = 0x4A460101u;
 constexpr uint32_t DEFAULT_CREDITS   = 1024;
 constexpr int      WINDOW_SPAN       = 32767;
 constexpr int      SP_WINDOW_SPAN    = 4095;

@@ -233,7 +233,7 @@ localparam [11:0] JF_REG_QDEPTH        = 12'h094;
 localparam [11:0] JF_REG_QDROPS        = 12'h098;
 localparam [11:0] JF_REG_QPOPS         = 12'h09C;
 
-localparam [31:0] JF_ID_VALUE          = 32'h4A46_0100;
+localparam [31:0] JF_ID_VALUE          = 32'h4A46_0101;
 
 // STATUS and CONTROL bits
 localparam integer JF_STATUS_INIT_DONE = 0;
