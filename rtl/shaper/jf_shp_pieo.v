@@ -412,7 +412,7 @@ module jf_shp_pieo (
   endgenerate
 
 
-  // Summary of the row written in S5
+  // Summary of the main row
   wire [EW-1:0] passed = pass_x ? entry_x_s2 : row_a_s3[XW-EW+:EW];
   wire [KW-1:0] passed_rank = passed[RANK+:KW];
   wire [TW-1:0] passed_time = passed[ELIG+:TW];
@@ -445,14 +445,14 @@ module jf_shp_pieo (
       merge_prev ? first_rank_b : remove_at[0] ? second_rank_a : first_rank_a;
   assign left_a_new = (|(elig_a_s3 & ~lost)) || (x_stays && x_elig_s2) || (merge && any_b);
 
-  // Summary of the row written in S6
+  // Summary of the pass-on row
   assign row_b_new = ins_new ? pool_row_s2 : row_b_s2;
   assign count_b_new = ins_pass ? count_b_s2 + 1'b1 : {{(CW - 1) {1'b0}}, 1'b1};
   assign rank_b_new = passed_rank;
   assign left_b_new = passed_elig || (ins_pass && any_b);
 
-  // SCRUB pointer. A SCRUB that leaves a flushed entry in its row keeps the
-  // pointer, so the next SCRUB takes the same row again.
+  // A SCRUB that leaves a flushed entry in its row keeps the SCRUB
+  // pointer, so the next SCRUB takes the same row again
   wire more_flush = |(match_any & ~first_flush);
   wire scrub_again = is_scrub_s1 && (merge ? (row_a_new == scrub_row_s1) && (more_flush || (|seen_b)) :
       more_flush);
