@@ -1015,6 +1015,9 @@ key_wrap                    an entering key whose wide rank lies    corner_key_w
                             in another 2^16 span than the base
 clamp_low, clamp_high       the global clamp changes a key          corner_key_wrap
 sp_clamp_high               a class window clamp lowers a round     sp_class_change
+clamp_by_lag                the window in force clamps a key that a rv1_window_lag_global
+                            window which had taken in the op of the
+                            cycle before would not
 disable_root                a disable of the queue at the root      corner_flush_root
 disable_pop_in_flight       a disable within three cycles after a   corner_flush_root
                             live pop of its queue
@@ -1507,6 +1510,12 @@ line-gone   5    M15, M25, M26, M27, M35 (not run)
 no-build    0
 total       44
 =========== ==== ==================================================
+
+``make coverage`` at commit 0d9b9ae gave 100.0 % of lines and branches in
+every unit, ``jf_aft`` (115 lines, 79 branches) and the rank engine (170
+lines, 122 branches) included, with the exclusions unchanged, and reached
+``clamp_by_lag`` 874 times. ``make test`` at the same commit gave 112 passed,
+0 failed and the one known failure.
 
 ``dv/mutants/run.py --only`` on the rows of the rank engine and the tracker
 (M01 to M03, M13, M14, M16, M36 and M44), on the RTL of commit 2a5b7b5 with
