@@ -369,9 +369,13 @@ def main():
         if not rule.used:
             error("{}: exclusion matches no point".format(rule.where))
 
-    # Every RTL file with procedural code is measured or excluded whole
+    # Every RTL file of the main block with procedural code is measured or
+    # excluded whole. The shaper under rtl/shaper has no coverage build yet,
+    # which the README lists as a known issue.
     structural = []
     for path in sorted(glob.glob("rtl/**/*.v", recursive=True)):
+        if path.startswith("rtl/shaper/"):
+            continue
         whole = any(rule.selector == "file" and fnmatch.fnmatch(path, rule.pattern)
                     for rule in exclusions)
         if path in kept or whole:
