@@ -153,10 +153,10 @@ Each FIFO has a head register in front of the op bus, and the generation
 copy is read as an entry enters it. An INSERT that finds its FIFO and head
 register empty passes straight to the op bus and is checked against the
 disables of the last 5 cycles and the flush table. A stale INSERT leaves the
-bus empty for its cycle and counts as an INSERT turn. ``sched_ha_room`` is registered and high
-while the head-arrival FIFO and its head register have at least 12 free
-entries, which covers every beat between the ready register and the FIFO
-write.
+bus empty for its cycle and counts as an INSERT turn. ``sched_ha_room`` is
+registered and high while the head-arrival FIFO and its head register have
+at least 12 free entries, which covers every beat between the ready register
+and the FIFO write.
 
 5 PIEO list (jf_shp_pieo)
 =========================
@@ -246,23 +246,23 @@ S0    select on the pointer array: target position (thermometer of smallest
       SCRUB), one-hot muxes of the rows and counts of the target and both
       neighbours, registered
 S1    merge neighbour and pass-on choice from the counts, row A read, pool
-      pick, compares of an INSERT's own entry, row A bypass select
-S2    row A data (RAM or bypass) with per-entry rank, eligibility, lag and
-      flush compares and the clamp, registered; row B read and bypass select
+      pick, compares of an INSERT's own entry
+S2    row A data with per-entry rank, eligibility, lag and flush compares and
+      the clamp, registered; row B read
 S3    first positions (insert, first eligible, first flush match), row B
       per-entry compares, new counts, smallest ranks and eligible-left bits,
-      pointer-array and pool update, first level of the time tree, EXTRACT
-      result and op event into the output registers
-S4    write data of rows A and B (row B clamp, insert, removal, pass-on,
-      merge shift) into the write registers, time tree level 2
-S5    row A write, time tree level 3
-S6    row B write, pointer-array update of the smallest times
+      pointer-array and pool update, EXTRACT result and op event into the
+      output registers, leaves of the time tree, write of the pass-on row
+S4    write of the main row (insert, removal, merge shift, row B clamp),
+      time tree level 1
+S5    time tree level 2
+S6    time tree level 3, pointer-array update of the smallest times
 ===== =======================================================================
 
-The next op reads in its S1 and S2 the rows that this op writes in S5 and
-S6, so the row read data passes a bypass from the write registers of the op
-before. Row B gets the same per-entry eligibility, lag and flush compares in
-S3 as row A in S2, and an INSERT's own entry is compared in S1. The smallest
+Both rows that an op writes are written by the end of its S4, before the
+next op reads in its S1 and S2, so the row reads need no bypass. Row B gets
+the same per-entry eligibility, lag and flush compares in S3 as row A in S2,
+and an INSERT's own entry is compared in S1. The smallest
 eligibility time of a row is not formed over the written row, because a
 six-level tree of 32-bit modular compares does not fit two cycles. It runs
 over row A's clamped times as registered in S3, with the removed or
@@ -492,7 +492,8 @@ given.
   because a six-level tree of 32-bit modular compares does not fit S5 and
   S6.
 * The neighbour row is read one cycle after the target row through the same
-  port, so the rows need no second copy.
+  port, so the rows need no second copy, and both rows are written by S4,
+  so no read bypass is needed.
 * The walker runs from both ends of the list through next and previous
   words, so a registered chase still returns one entry per cycle.
 * The head payload is read in the queue manager's pop slot, which owns the
