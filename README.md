@@ -6,7 +6,9 @@ holds up to 32,768 descriptors for 16,384 queues, and releases them in the
 order of a 16-bit rank key chosen by one of five run-time policies. Every
 enabled, backlogged queue owns exactly one entry in a 4-way, 7-level pipelined
 PIFO tree of 21,844 entries. The RTL is Verilog-2005, targets ASAP7 at
-360 MHz, and uses one clock and one active-low asynchronous reset.
+360 MHz, and uses one clock and one active-low asynchronous reset. The
+repository also holds the first companion block, the Jarafuel-PIEO shaper,
+which is described in its own section below and is not yet released.
 
 ## Block diagram
 
@@ -51,21 +53,33 @@ PIFO tree of 21,844 entries. The RTL is Verilog-2005, targets ASAP7 at
 
 ## Release
 
-This is version 1.0 of the block. The ID register reads 0x4A460100, and the
+This is version 1.1 of the block. The ID register reads 0x4A460101, and the
 register header gives the same code and version (`JF_PIFO_ID_VALUE`,
-`JF_PIFO_VERSION_MAJOR` 1 and `JF_PIFO_VERSION_MINOR` 0 in
-`sw/jf_pifo_regs.h`). The release contains every unit and feature that the
-requirements list, the documents below, the testbenches, proofs and mutant
-table that the test command runs, and the scripts of `make synth`, `make pnr`
-and `make gls`. `.ci/run` passed on a clean clone of commit aa342ac with an
-empty HOME, in 49 min 23 s. That commit holds the RTL, tests and scripts of the
-release, and the commits after it change the documents only. The measured
-results and the known issues below are those of the released RTL, or of RTL
-equal to it in function where the layout section says so. The release
-misses the targets that the known issues list: the EDF fidelity, the clock
-before placement with every unit mapped as one module, and the clock after
-placement at full size, and the reduced-size jf_aft layout has not passed. No known issue corrupts data or
-hangs the block.
+`JF_PIFO_VERSION_MAJOR` 1 and `JF_PIFO_VERSION_MINOR` 1 in
+`sw/jf_pifo_regs.h`). Version 1.1 changes the timing structure of four units
+and nothing else at the ports except what the interface specification's
+section 7 states about the key window:
+
+- the rank engine registers every tree and op input it observes and updates
+  the window a cycle late, and the tracker registers the clamped rank of each
+  entering entry, so no path leaves a unit and returns into it in one cycle;
+- the tracker keeps the head of its push FIFO in a register;
+- the register unit registers the address and the read data of its counter
+  tables;
+- the walker follows each discarded list from both ends with registered
+  addresses and data, through a new array of previous indices.
+
+`.ci/run` on a clean clone of commit fe3a017 with an empty HOME passed lint
+and elaboration of every build, including the shaper's, and 30 of 30 formal
+jobs. Its coverage step failed because the report counted the shaper's files,
+which have no coverage build yet; commit fbe1fea limits the report to the main
+block, and the report rerun on the same coverage data passes with 100 % of
+lines and branches. `make test` at commit fbe1fea passed 161 tests with 0
+failures and 1 known failure, in 26 min. The mutant and test steps of that
+`.ci/run` had not finished when these results were written. The measured
+results below are those of the release RTL unless a row names an earlier
+commit, and the known issues list what is missed. No known issue corrupts data
+or hangs the block.
 
 ## Documents
 
@@ -78,6 +92,9 @@ The documents below are kept in doc/.
 | doc/tree.rst | Jarafuel-PIFO tree | organization and timing of the PIFO tree |
 | doc/design_review.rst | Jarafuel-PIFO design review | review findings and the tests that cover them |
 | doc/verification.rst | Jarafuel-PIFO verification | testbenches, test plan, coverage, mutants, formal proofs, figures |
+| doc/shaper/interface.rst | Jarafuel-PIEO shaper interface specification | ports, registers, pacing arithmetic, ordering and visibility rules, flush, reset |
+| doc/shaper/microarchitecture.rst | Jarafuel-PIEO shaper microarchitecture | units, pipelines, the PIEO list, internal interfaces, budgets, storage |
+| doc/shaper/design_review.rst | Jarafuel-PIEO shaper design review | review findings and the tests that cover them |
 
 ## Building and testing
 
@@ -87,9 +104,13 @@ The test command used by CI is:
 make lint elab test coverage formal mutants
 ```
 
-`.ci/run` installs what it needs and runs it. `make formal` runs bounded
+`.ci/run` installs what it needs and runs it. `make lint`, `make elab` and
+`make test` cover the shaper's builds and tests as well, while `make
+coverage`, `make formal` and `make mutants` cover the main block only.
+`make formal` runs bounded
 SymbiYosys proofs at the small sizes, with one and with two RAM levels in the
-tree, each stating its depth. `make synth` (full-size synthesis and timing)
+tree, each stating its depth. `make synth` (full-size synthesis and timing,
+`SYNTH_BLOCK=shaper` for the shaper)
 and `make pnr PNR_TOP=<unit>` (the OpenROAD flow on one unit of the
 reduced-size build, or of the full-size build with `PNR_SIZE=full`, from one
 config and one SDC) run outside CI. `make pnr_check` repeats the sign-off
@@ -102,29 +123,32 @@ kept or, with `SYNTH_FLATTEN=units`, with every unit flattened).
 ## Measured results
 
 The table below gives the figures against the requirements' targets, each
-with the make target that measured it and the commit of the run.
+with the make target that measured it and the commit of the run. Commits
+fbe1fea and fe3a017 hold the release RTL of the block. The gate-level rows were
+measured on the RTL of 1.0 and are not repeated (see the known issues).
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window (2,000, 2,000 and 16,000 cycles) | `make test` | aa342ac |
-| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000 (9,800 pops in 9,800 cycles), no two pops more than 1 cycle apart | `make test` | aa342ac |
-| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 (150 of 150 cycles, and 18 of 18 in the small build) and 1.000 (600 of 600) | `make test` | aa342ac |
-| share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600), full build | `make test` | aa342ac |
+| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window (2,000, 2,000 and 16,000 cycles) | `make test` | fbe1fea |
+| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000 (9,800 pops in 9,800 cycles), no two pops more than 1 cycle apart | `make test` | fbe1fea |
+| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 (150 of 150 cycles, and 18 of 18 in the small build) and 1.000 (600 of 600) | `make test` | fbe1fea |
+| share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600), full build | `make test` | fbe1fea |
 | tree head-forwarding chains of depth 1, 2, 3 and 4 in the tree testbench | each reached | 46,040, 34,751, 70,985 and 83,136 | `make test` | 01e24f3 |
-| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles (750 pops in 1,500 cycles), never more than 2 apart | `make test` | aa342ac |
-| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` | aa342ac |
-| enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` | aa342ac |
-| largest enqueue-to-dequeue latency over all top-level tests | printed | 40,523 cycles (large packets held back by SRPT in `pp3_srpt_same_queue_pops`) | `make test` | aa342ac |
-| every pop takes the minimum visible key | every pop | every pop checked, no error (111 tests passed) | `make test` | aa342ac |
-| SP priority inversions, 10 queues and 1,000 packets | 0 | 0 (883 of the 1,000 pops had another class visible) | `make test` | aa342ac |
-| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | aa342ac |
-| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | aa342ac |
-| RTL line and branch coverage | 90 % | 100 % of 1,540 lines and 766 branches after listed exclusions | `make coverage` | aa342ac |
+| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles (750 pops in 1,500 cycles), never more than 2 apart | `make test` | fbe1fea |
+| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` | fbe1fea |
+| enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` | fbe1fea |
+| largest enqueue-to-dequeue latency over all top-level tests | printed | 40,523 cycles (large packets held back by SRPT in `pp3_srpt_same_queue_pops`) | `make test` | fbe1fea |
+| every pop takes the minimum visible key | every pop | every pop checked, no error (161 tests passed) | `make test` | fbe1fea |
+| SP priority inversions, 10 queues and 1,000 packets | 0 | 0 (883 of the 1,000 pops had another class visible) | `make test` | fbe1fea |
+| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | fbe1fea |
+| the same over 20 generated workloads, loads 1.43 and 1.6 | printed | 0.56 and 0.51 points on average, 0.0 to 2.3 | `make fidelity-sweep` | fe3a017 |
+| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | fbe1fea |
+| RTL line and branch coverage | 90 % | 100 % of 1,615 lines and 794 branches after listed exclusions | `make coverage` | fe3a017 |
 | the same with only the macro models left out | printed | 91.9 % of lines and 94.2 % of branches | `make coverage COV_EXCLUSIONS=files` | 16aef3d |
-| one-line mutants killed | 30, at most 2 waived | 37 killed and 2 waived (M05, M37) of the 39 rows run, 4 more rows lost their line, 13 min 27 s | `make mutants` | aa342ac |
-| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run of 20 min 15 s with `JOBS=8` under the make load limit, longest job 149 s | `make formal` | aa342ac |
-| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +262.3 ps with every module mapped alone, and -129.7 ps (missed) with every unit mapped as one module. Aim of about +280 ps missed | `make synth`, `make synth SYNTH_FLATTEN=units` | aa342ac |
-| cells and area, full size with ASAP7 macros | none | 459,855 cells, 604,863 um2, 1,946 macros | `make synth`, `make elab` | aa342ac |
+| one-line mutants killed | 30, at most 2 waived | M01 to M03, M13, M14, M16, M36 and M44 killed on the rank engine and tracker rows, M17 to M24 and the queue manager and walker rows killed, M05 and M37 waived, each run by the unit's designer on its branch; the whole table was started in the integration run at fe3a017 and had not finished at the time of writing | `make mutants` | 0d9b9ae, a189052, b45a1ba |
+| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run with `JOBS=8` beside layout and test runs | `make formal` | fe3a017 |
+| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +190.8 ps with every module mapped alone and +235.9 ps with every unit mapped as one module. Aim of about +280 ps missed | `make synth`, `make synth SYNTH_FLATTEN=units` | fe3a017 |
+| cells and area, full size with ASAP7 macros | none | 461,512 cells, 641,333 um2, 2,074 macros | `make synth`, `make elab` | fe3a017 |
 | synthesized netlist of the reduced-size build, hierarchy kept (109,297 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 16 min for the whole target from an empty build directory | `make gls` | aa342ac |
 | same build with every unit flattened (101,064 cells), same tests | pass | pass, 14 min for the whole target from an empty build directory | `make gls SYNTH_FLATTEN=units` | aa342ac |
 | both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` | aa342ac |
@@ -135,24 +159,26 @@ with the make target that measured it and the commit of the run.
 it at the slow corner with ideal wires. `SYNTH_FLATTEN=units` maps every unit
 as one module, as the layout flow maps the unit it lays out, and the default
 maps every module alone. The worst path ending in each unit, at commit
-aa342ac, is listed below (slack in ps).
+fe3a017 (the release RTL), is listed below (slack in ps).
 
 | Unit | Default | Units | Worst path ending in the unit (default mapping) |
 | --- | --- | --- | --- |
-| jf_rank | +262.3 | -129.7 | window register pair, window sums, live count of the window |
-| jf_tree | +264.4 | +53.3 | index register of the popped entry in jf_aft, link forwarding compare, refill clamp, level-2 node register |
+| jf_tree | +190.8 | +235.9 | index register of the popped entry in jf_aft, refill clamp, level-2 node register |
+| jf_rank | +532.4 | +950.0 | `aft_enter_wkey` register of jf_aft, window in force, stage-4 rank register |
 | jf_deq | +867.9 | +768.5 | `mac_credit_count` input, grant register |
-| jf_regs | +1,082.8 | +1,192.5 | index register of the popped entry in jf_aft, clamp outcome, clamp counter event |
-| jf_aft | +1,389.7 | +1,022.0 | payload macro read, dequeue replica write data |
-| jf_qm | +1,392.2 | +1,055.9 | dequeue queue address register, occupancy of the commit stage |
-| jf_reclaim | +1,447.7 | +1,373.3 | queue manager register, held entry count |
+| jf_regs | +981.5 | +1,166.4 | index register of the popped entry in jf_aft, clamp outcome, clamp counter event |
+| jf_aft | +1,061.6 | +1,109.9 | index register of the popped entry, entering rank register |
+| jf_qm | +1,372.8 | +1,064.6 | root node register of jf_tree, candidate select, read enable of a next-word macro |
+| jf_reclaim | +1,413.0 | +1,239.0 | queue manager register, held entry count |
 | outputs | +1,463.6 | +1,525.3 | FIFO read pointer, `m_rsp_tdata` or `m_deq_tdata` |
 
-In the units mapping the worst path of jf_rank runs from the high pair
-register of the window through the pick compare, the clamp of jf_aft and the
-entering rank back into the live count of the window, and the worst path of
-jf_tree starts at the same register. The tree document (Jarafuel-PIFO tree,
-section 3.3) describes the paths.
+Both mappings meet the clock. The rank engine now registers every input it
+observes from the tree and the op bus and updates its window a cycle late,
+so no path leaves it and returns into it within a cycle, and the units
+mapping went from -129.7 ps (commit aa342ac) to +235.9 ps. In the units
+mapping the worst path of jf_tree starts at the SP round register of
+jf_rank, passes the clamp of jf_aft and ends in a level-2 node of the tree.
+The tree document (Jarafuel-PIFO tree, section 3.3) describes the paths.
 
 ## Layout
 
@@ -171,24 +197,20 @@ clock and every endpoint constrained) and `report_check_types` at each
 corner. A figure that is missing or unreadable fails.
 
 The reduced-size layouts (`PNR_SIZE=small`) are listed below (slack in ps).
-The rows marked "current" passed this check. The jf_deq row of the full
-build passed an earlier and larger version of the check, which also traced
-every routed net for opens. The RTL of each unit at the commit of its layout
-equals the released RTL in function: the later changes only moved the RAM
-wrappers' one-hot muxes and the tree's SP mode copies into modules of their
-own and reordered the clamp's SP class tests, and each changed module was
-shown equal to the one before it by Yosys equivalence runs (verification
-document, section 13.4).
+The commit named is that of the run. For jf_regs, jf_reclaim, jf_qm, jf_rank
+and jf_aft it holds the unit's release RTL. jf_tree and jf_deq are unchanged
+since their runs. The jf_deq row of the full build passed an earlier and
+larger version of the check, which also traced every routed net for opens.
 
 | Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jf_tree | small | 2aadb9f | 7,743 | +617.7 | +26.5 | +1,321.1 | +36.3 | 0 | pass, current |
-| jf_reclaim | small | 2aadb9f | 3,974 | +993.6 | +14.3 | +1,057.3 | +30.9 | 0 | pass, current |
-| jf_deq | small | 5f6fd30 | 3,889 | +891.0 | +9.1 | +1,470.5 | +51.4 | 0 | pass, current |
-| jf_regs | small | 67c3739 | 9,962 | +1,541.7 | +15.3 | +1,761.3 | +27.3 | 0 | pass, current |
-| jf_rank | small | 67c3739 | 20,104 | +415.8 | +38.4 | +848.6 | +30.4 | 0 | pass, current |
-| jf_qm | small | 16aef3d | 30,667 | +607.8 | +53.4 | +1,034.3 | +21.4 | 0 | pass, current |
-| jf_aft | small | 2f41224 | 35,253 | -0.2 (global route) | - | - | - | - | not finished |
+| jf_regs | small | a189052 | 10,064 | +1,350.8 | +26.8 | +1,650.3 | +21.5 | 0 | pass, the release RTL differs only in the ID constant |
+| jf_reclaim | small | 21d4c6b | 4,192 | +1,360.2 | +14.8 | +1,677.8 | +32.5 | 0 | pass |
+| jf_qm | small | b45a1ba | 28,932 | +608.8 (global route) | - | - | - | - | in detailed routing |
+| jf_rank | small | 4c39e73 | 16,375 | +12.3 (global route) | - | - | - | - | in detailed routing |
+| jf_aft | small | 4c39e73 | 26,417 | -19.3 (global route) | - | - | - | - | in detailed routing |
+| jf_tree | small | 2aadb9f | 7,743 | +617.7 | +26.5 | +1,321.1 | +36.3 | 0 | pass, RTL equal in function since |
+| jf_deq | small | 5f6fd30 | 3,889 | +891.0 | +9.1 | +1,470.5 | +51.4 | 0 | pass, RTL unchanged since |
 | jf_deq | full | d4bda8b | 4,070 | +820.6 | +11.4 | +1,442.8 | +51.4 | 0 | pass, earlier check |
 
 At full size the units with macros were run as listed below (slack in ps at
@@ -197,92 +219,76 @@ clock tree, `make pnr PNR_SIZE=full`). No run reached detailed routing.
 
 | Unit | Commit | Macros | Placed | Clock tree | Outcome |
 | --- | --- | --- | --- | --- | --- |
-| jf_reclaim | d3c38d9 | 128 | +206.2 | +166.1 | stopped in global routing at the 17th extra iteration, overflow falling |
-| jf_rank | 5f6fd30 | 128 | -322.8 | -59.7 | misses on the `tree_first_entry` input through the window update, stopped in global routing |
-| jf_regs | 5f6fd30 | 256 | -934.4 | -808.7 | misses on a counter read through the bank select of 64 macros, stopped in global routing |
+| jf_regs | a189052 | 256 | - | - | release RTL; macro placement took 52 min, stopped in global placement after 42 min at overflow 0.34 so that the integration run could finish |
+| jf_rank | 4c39e73 | 128 | - | - | release RTL; the run ended in floorplanning and was not restarted |
+| jf_reclaim | d3c38d9 | 128 | +206.2 | +166.1 | RTL of 1.0, stopped in global routing at the 17th extra iteration, overflow falling |
+| jf_rank | 5f6fd30 | 128 | -322.8 | -59.7 | RTL of 1.0, misses on the `tree_first_entry` input through the window update, stopped in global routing |
+| jf_regs | 5f6fd30 | 256 | -934.4 | -808.7 | RTL of 1.0, misses on a counter read through the bank select of 64 macros, stopped in global routing |
 
-The RTL of each run equals the released RTL of its unit in function. jf_aft
-(73,841 cells and 480 macros in `make synth` at commit aa342ac), jf_qm and
-jf_tree are too large to lay out here
-at full size and were not run. The read-ahead FIFOs and the packed arrays
-took jf_reclaim from -1,167.9 ps (commit 2dc7662, 384 macros) to +206.2 ps
-after placement. The verification document (Jarafuel-PIFO verification,
-section 13) gives the details and the earlier runs.
+jf_aft (66,739 cells and 480 macros in `make synth` at commit fe3a017), jf_qm
+(832 macros) and jf_tree are too large to lay out here at full size and were
+not run. The verification document (Jarafuel-PIFO verification, section 13)
+gives the details of the earlier runs.
 
 ## Known issues
 
 - The EDF deadline-miss rate on the fidelity workload is 9.8 % against 7.5 %
   for the ideal-EDF model, which replays the same arrivals through the same
   MAC model and credit rule, 2.3 points apart against a target of 0.5
-  (`fidelity_edf` in `make test` at commit aa342ac, run as a known failure).
-  By model variants the gap comes from the 64 ns tick keys (0.7 points), the 9
-  cycles from acceptance to visibility (0.9) and the order among equal keys
-  (0.9), less 0.2 from the other rules, and the clamp is not reached. Over 20
-  generated workloads (`make fidelity-sweep` at commit 73503fb, not run on the released RTL) the gap moves
-  between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads 1.43 and 1.6,
-  and the fidelity workload gives the largest. One packet is 0.1 point.
-- Before placement the clock is met with every module mapped alone, +262.3
-  ps (`make synth` at commit aa342ac), but missed by 129.7 ps with every unit
-  mapped as one module as the layout flow maps it (`make synth
-  SYNTH_FLATTEN=units`). The units mapping gave +105.7 ps at commit 16aef3d.
-  Its worst path now runs from the high pair register of the rank window
-  through the pick compare into the clamp of jf_aft, where the mapping chains
-  the outcome through a row of and-or gates, and back through the entering
-  rank into the live count of the window. Between the two runs the clamp's SP
-  class tests were reordered and the RAM wrappers' one-hot muxes moved into a
-  module, both equal in function to the RTL before them. The two were not timed apart.
-  The aim of a 280 ps margin, a tenth of the period, is missed in both
-  mappings. This is the third round of timing work on these paths.
-- At full size the units with macros do not meet the clock after placement
-  (see Layout). jf_rank misses by 59.7 ps after the clock tree, on the path
-  from the `tree_first_entry` input through the window update to an SP round
-  register, and jf_regs by 808.7 ps, on the read of a counter copy through
-  the bank select of its 64 macros across the die to the AXI4-Lite read
-  data register. Both are second attempts. The changes they need are not
-  made: a register stage on the counter copies' addresses and read data
-  (their reads can take the cycles), and a register on the tree's head
-  entry ahead of the window update, which changes when the window follows
-  the root. jf_aft (480 macros) was not laid out at full size, and jf_qm
-  (768 macros) and jf_tree were not run to placement, so their full-size
-  timing rests on `make synth`, and design review finding 3 of the tree's
-  forwarding stays open. The look-ahead reads of the pop path (next word and
-  payload in jf_qm, the queue tables of jf_aft) still take their address
-  from the candidate select of the same cycle, and the walker still chases
-  its list from one RAM's read data into another RAM's read address, which
-  full-size placement of jf_qm and jf_aft would judge.
-- The reduced-size layout of jf_aft on the released RTL (commit 2f41224,
-  35,253 cells) did not finish detailed routing in the time available, so
-  jf_aft has not passed the sign-off on it. The flow estimated +0.5 ps after
-  the clock tree and -0.2 ps after global routing, on the path from the push
-  FIFO's read pointer through the push clamp to the `aft_enter_wkey` output.
-  The two runs before it missed after global routing on the path from the
-  `qm_la_next` input through the refill clamp to an output, between the two
-  30 % port budgets (-6.7 ps at commit 7db2d41 and -30.8 ps at commit
-  790e11f). This is the third attempt, and the miss is listed here with its
-  best figure. Registering the head of the push FIFO and forming the clamp
-  outcome for the rank engine from fewer levels are the changes left.
+  (`fidelity_edf` in `make test`, run as a known failure). By model variants
+  the gap comes from the 64 ns tick keys (0.7 points), the 9 cycles from
+  acceptance to visibility (0.9) and the order among equal keys (0.9), less
+  0.2 from the other rules, and the clamp is not reached. Over 20 generated
+  workloads (`make fidelity-sweep` at commit fe3a017, the release RTL) the gap
+  moves between 0.0 and 2.3 points, 0.56 and 0.51 on average at loads 1.43
+  and 1.6, and the fidelity workload gives the largest. One packet is 0.1
+  point.
+- Both mappings meet the clock before placement, but the aim of a 280 ps
+  margin, a tenth of the period, is missed: +190.8 ps with every module mapped
+  alone and +235.9 ps with every unit mapped as one module (`make synth` and
+  `make synth SYNTH_FLATTEN=units` at commit fe3a017), both on paths into a
+  level-2 node of the tree.
+- One chain of compares still crosses a unit boundary within a cycle: the
+  clamp outcomes on the tree's op bus (`tree_op_push_clamp`,
+  `tree_op_refill_clamp`) come from the clamp compare in jf_aft and enter the
+  compare of a level-2 node in jf_tree. This is the units-mapping worst path
+  above. Moving the clamp outcome into a register changes when a refill
+  enters the tree and was not done.
+- The look-ahead reads of the pop path still take their address from the
+  candidate select of the same cycle: the payload and next word in jf_qm and
+  the queue tables of jf_aft. The candidate of a pop in cycle *t* is known
+  only in *t* - 1, so a register needs the tree to offer its candidates a
+  cycle earlier, which is a change of jf_tree that was not made. The select
+  itself is now an AND of flip-flops. The walker's chase from one RAM's read
+  data into another RAM's address is gone (two-ended walk, registered reads).
+- At full size, the layouts of the release RTL are not finished.
+  The jf_regs run on the release RTL was stopped in global placement after 52 min of macro placement, and the jf_rank run ended in floorplanning, so neither gives a figure after the clock tree.
+  The runs on the RTL of 1.0 missed by 808.7 ps (jf_regs, counter read
+  through the bank select of 64 macros) and 59.7 ps (jf_rank,
+  `tree_first_entry` through the window update) after the clock tree, and
+  version 1.1 makes the changes those misses named (registered counter
+  address and read data, and registered tree inputs ahead of the window
+  update), so whether they close at full size is not yet measured. jf_aft,
+  jf_qm and jf_tree were not run at full size, so their full-size timing rests
+  on `make synth`, and design review finding 3 of the tree's forwarding stays
+  open.
+- The reduced-size layouts of jf_qm, jf_rank and jf_aft on the release RTL were still in detailed routing at the time of writing. After global routing jf_qm estimated +608.8 ps and jf_rank +12.3 ps (+41.3 ps after the clock tree), and jf_aft missed by 19.3 ps on the path from the `qm_la_payload` input through to the `aft_pop_payload` output, which lies between the two 30 % port budgets. This is the fourth jf_aft attempt, with -0.2 ps the best figure (commit 2f41224). That feed-through is part of the look-ahead path above.
 - The sign-off check reads the stock flow's reports and runs its stock
   commands only. It no longer traces routed nets for opens, compares the DRC
   report with the router's markers or checks parasitic annotation, as an
   earlier version did. The stand-alone checker of the router
   (`drt::check_drc`) is left out because it reports false markers at the
   edges of its tile windows (verification document, section 13).
-- Gate-level simulation covers the reduced-size build mapped with hierarchy
-  kept (`make gls`) and with every unit flattened as the layout flow maps it
-  (`make gls SYNTH_FLATTEN=units`), at zero delay, both run at commit
-  aa342ac. The placed and routed netlists of `make pnr`, with their buffers
-  and clock tree, have not been simulated, and only two top-level tests run.
-  On either netlist only the register port checker (`jf_regs_chk`) and the
-  two monitors (`jf_tree_mon`, `jf_qm_mon`) bind, because they read unit
-  ports alone. The other checkers read signals inside the units that
-  synthesis renames, merges or removes, so they cannot bind: `jf_tree_chk`
-  and `jf_tree_inv_chk` (node and stage registers of the tree levels),
-  `jf_qm_chk` (free list, pipeline slots and response FIFO), `jf_aft_chk`
-  (push FIFO and candidate registers), `jf_deq_chk` (its FIFO read
-  strobe), `jf_rank_chk` (the stage-4 valid), `jf_reclaim_chk` (walker and
-  record registers) and `jf_pifo_inv_chk` (the push FIFO of jf_aft and the
-  flip-flop levels of jf_tree). Heap order and the subtree counters are
-  therefore not checked on a netlist (verification document, section 12.1).
+- Gate-level simulation (`make gls`, with hierarchy kept and with
+  `SYNTH_FLATTEN=units`) was last run at commit aa342ac, on the RTL of 1.0,
+  and was not repeated on the release RTL. It covers the reduced-size build
+  at zero delay with two top-level tests. The placed and routed netlists of
+  `make pnr` have not been simulated. On either netlist only the register
+  port checker (`jf_regs_chk`) and the two monitors (`jf_tree_mon`,
+  `jf_qm_mon`) bind, because they read unit ports alone. The other checkers
+  read signals inside the units that synthesis renames, merges or removes, so
+  heap order and the subtree counters are not checked on a netlist
+  (verification document, section 12.1).
 - Formal proofs are bounded and run at small sizes. The tree with two RAM
   levels is proved to depth 22 from one preloaded state, with five free
   operations. That bound reaches the forwarding from level 3 to level 2 and
@@ -294,9 +300,103 @@ section 13) gives the details and the earlier runs.
   18-cycle window but does not require the same-path share, because the
   small tree's flip-flop levels hold 6 entries and the pattern was not
   reached in 25 configurations. The full build requires both.
+- The random streams of the tree testbench seed their generator with a
+  multiple of the seed plus one, so streams of neighbouring seeds can repeat
+  the same draws a few places apart. This was seen in a copy of the generator
+  used elsewhere and has not been measured on the tree testbench itself.
 - The flip-flop FIFO `jf_fifo` under `rtl/lib` carries no mutant row,
   because neither RAM test builds it.
 - Mutants M05 (the turn bit between register operations and rechecks) and
   M37 (the last prefetch slot of the free list, loaded from beyond the array
   only while it is not counted) are waived as equivalent, which uses both
   waivers that the table allows.
+
+## Jarafuel-PIEO shaper
+
+The repository also holds the first companion block, the Jarafuel-PIEO
+shaper (`jf_shp_top`, `rtl/shaper`), which can be used alone. It keeps up to
+16,384 transmit descriptors for 4,096 queues, paces each queue with the
+generic cell rate algorithm (a gap in ns per byte and a burst tolerance), and
+among the queues whose head descriptor is eligible at the current time
+releases the one with the smallest 16-bit rank. Every enabled, backlogged
+queue owns one entry in a PIEO list of 4,096 entries, kept as sublists of 64
+entries in 128 RAM rows under a flip-flop pointer array. The streams use the
+main block's formats, and the dequeue beat carries the decision time on
+`m_deq_tuser`.
+
+```
+            s_enq (64b)                                      s_axil (32b)
+                |                                                  |
+                v                                                  v
+  m_rsp <--+-----------+  head arrival,   +------------+     +-------------+
+           | jf_shp_qm |------ send ----->|jf_shp_pace |     | jf_shp_regs |
+           | E0..E2,   |                  | GCRA, TAT  |     +-------------+
+           | store,    |                  +------------+
+           | free list |                        | INSERT
+           +-----------+                        v
+             ^  |  ^    EXTRACT result   +-------------+ ops  +-------------+
+             |  |  +---------------------|jf_shp_sched |----->| jf_shp_pieo |
+             |  |                        +-------------+      | 128 x 64    |
+             |  |  walk, returns               ^  results     +-------------+
+             |  v                              +--------------------+
+        +--------------+          +------------+
+        | jf_shp_flush |          | jf_shp_deq |--> m_deq (64b), m_deq_tuser
+        +--------------+          +------------+
+```
+
+Features, each specified in the shaper documents (`doc/shaper/`):
+
+- One response per enqueue beat (ACCEPT, QUEUE_FULL at the per-queue cap,
+  STORE_FULL, BAD_QUEUE, DISABLED), one beat per cycle outside the slots
+  taken by pops and register operations.
+- Per-queue pacing with a 44-bit TAT of 12 fraction bits, a TAT valid bit
+  and a TAT scrub, computed in one in-order pipeline with forwarding, so a
+  paced queue is never released early.
+- PIEO list with INSERT, EXTRACT and SCRUB operations, one every 4 cycles,
+  pass-on and merge that keep every two adjacent sublists above 64 entries,
+  and a time clamp on every row written.
+- Flush with a generation per queue, an 8-slot flush table matched by every
+  INSERT and by the SCRUB passes, a walker that returns a list from both ends,
+  and held enables.
+- AXI4-Lite registers with per-queue configuration, sent and dropped
+  counters and global counters (`sw/jf_shaper_regs.h`).
+
+The shaper is at version 0.1 (ID register 0x4A530001). It has every unit in
+RTL, its own reference model and testbenches, and passes lint, elaboration
+and its tests in `make test`. Its proofs, coverage, mutants, layouts and
+gate-level runs are not yet made, so it is not released.
+
+The figures below were measured by `make test` on the shaper's RTL at the
+commit given.
+
+| Figure | Target | Measured | Make target | Commit |
+| --- | --- | --- | --- | --- |
+| enqueue to dequeue beat, idle block, unpaced queue | 24 cycles or fewer | 21 cycles in the full build, 21 to 23 in the small build | `make test` | fbe1fea |
+| lone backlogged unpaced queue | a send at most every 16 cycles | 16 cycles between sends in both builds (3,839 and 1,927 sends) | `make test` | fbe1fea |
+| decisions with all 4,096 queues backlogged | one every 9 cycles over 256 cycles | 4,080 decisions, at least 31 in every 256 cycles, gaps of 12 or less, full build | `make test` | fbe1fea |
+| decisions at saturation, small build | one every 9 cycles over 256 cycles, gaps of 12 or less | at least 30 in every 256 cycles, gaps of 12 or less | `make test` | fbe1fea |
+| pacing accuracy, lone queue, tau of 1 us or more, 2.78 ns per cycle | mean rate within 0.1 % over 1,000 descriptors | 0.015 % over 1,000 descriptors, small build | `make test` | fbe1fea |
+| early releases, order and per-queue FIFO order | none wrong on any beat | none in 15,621 decisions of `shp_main_path` (full build) and every other shaper test | `make test` | fbe1fea |
+| list tests against the list model, both builds | pass | 9 of 9 pass | `make test` | fbe1fea |
+
+Known issues of the shaper:
+
+- The shaper has no coverage build, no formal proofs, no mutant rows, no
+  layout and no gate-level run yet, and `make coverage`, `make formal` and
+  `make mutants` measure the main block only. `make synth SYNTH_BLOCK=shaper`
+  gave +470.2 ps worst setup slack (558,555 cells, 420 macros) with every
+  module mapped alone at commit b0f75a2, before the list's row writes were
+  moved to S3 and S4, and was not repeated on the final RTL.
+- The PIEO list alone maps to about 380,000 cells (its pointer array and the
+  row write data), so it cannot be laid out whole on this machine.
+- The walker returns at least three entries every four cycles while pops
+  take their slots, and one per cycle otherwise.
+- The windows in which an INSERT may or must be visible to an EXTRACT
+  (interface specification, section 6.2) allow up to 544 cycles after the
+  enqueue beat under full FIFOs, so the top-level model checks the order of
+  a decision only against entries certainly visible by then. The order among
+  equal ranks is checked only where one entry was certainly inserted first.
+- The plan was changed in the points that the microarchitecture document
+  lists in its section 10, among them a 76-bit list entry that carries the
+  head index and the removal of flushed entries by SCRUB and by INSERT
+  pass-on only.
