@@ -384,9 +384,9 @@ Known issues of the shaper:
 - The shaper has no coverage build, no formal proofs, no mutant rows, no
   layout and no gate-level run yet, and `make coverage`, `make formal` and
   `make mutants` measure the main block only. `make synth SYNTH_BLOCK=shaper`
-  gave +470.2 ps worst setup slack (558,555 cells, 420 macros) with every
-  module mapped alone at commit b0f75a2, before the list's row writes were
-  moved to S3 and S4, and was not repeated on the final RTL.
+  gives +330.8 ps worst setup slack (468,495 cells, 420 macros) with every
+  module mapped alone at commit 931d6e7, on a path inside the list. The
+  mapping with every unit as one module was not run on that RTL.
 - The PIEO list alone maps to about 380,000 cells (its pointer array and the
   row write data), so it cannot be laid out whole on this machine.
 - The walker returns at least three entries every four cycles while pops
