@@ -386,7 +386,8 @@ Known issues of the shaper:
   `make mutants` measure the main block only. `make synth SYNTH_BLOCK=shaper`
   gives +330.8 ps worst setup slack (468,495 cells, 420 macros) with every
   module mapped alone at commit 931d6e7, on a path inside the list. The
-  mapping with every unit as one module was not run on that RTL.
+  mapping with every unit as one module had not finished at the time of
+  writing.
 - The PIEO list alone maps to about 380,000 cells (its pointer array and the
   row write data), so it cannot be laid out whole on this machine.
 - The walker returns at least three entries every four cycles while pops
