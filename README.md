@@ -385,9 +385,10 @@ Known issues of the shaper:
   layout and no gate-level run yet, and `make coverage`, `make formal` and
   `make mutants` measure the main block only. `make synth SYNTH_BLOCK=shaper`
   gives +330.8 ps worst setup slack (468,495 cells, 420 macros) with every
-  module mapped alone at commit 931d6e7, on a path inside the list. The
-  mapping with every unit as one module had not finished at the time of
-  writing.
+  module mapped alone and +864.8 ps with every unit mapped as one module
+  (`SYNTH_FLATTEN=units`, 427,890 cells), at commit 931d6e7. The worst path
+  of the first runs inside the list, from its row A flush matches through the
+  removal choice into the pointer array's shift.
 - The PIEO list alone maps to about 380,000 cells (its pointer array and the
   row write data), so it cannot be laid out whole on this machine.
 - The walker returns at least three entries every four cycles while pops
