@@ -243,19 +243,27 @@ be the acceptance cycle and *c* = *a* + 5 the commit cycle of a beat of queue
 *q*, and let ``head_pre`` be true when *q* holds no descriptor counting
 descriptors accepted before cycle *c* and pops decided before cycle *c*. The
 wide rank *w* of the beat is computed as follows. ``base`` is the global window
-base and ``rb[k]`` the round base of SP class *k*, both as registered during
-cycle *c* - 1, as in force in that cycle (section 7.2). Additions are modulo
-2^32, or 2^29 for SP rounds.
+base and ``rb[k]`` the round base of SP class *k*, both the values in force
+during cycle *c* - 1 (section 7.2). Additions are modulo 2^32, or 2^29 for SP
+rounds.
 
 ====== =========================================================================
 Policy Wide rank of the beat
 ====== =========================================================================
-HOST   base + sext32(host_rank - base[15:0])
+HOST   ref + sext32(host_rank - ref[15:0])
 SP     class *k* of *q*, round = rb[k] + 1 when head_pre, else max(rb[k], last_round[q]) + 1
 WFQ    start + ((length x cost[q]) >> WFQ_SHIFT), start = base when head_pre, else max(base, last_finish[q])
 EDF    time_ns(*a*)[37:6] + budget[q]
 SRPT   units of the beat
 ====== =========================================================================
+
+Under HOST, ``ref`` is ``base`` unless the global window is empty in force
+during cycle *c* - 1 (section 7.2). It is then ``last_w``, the wide rank of the
+newest beat committed with ACCEPT before cycle *c*, under any policy, or 0
+when none has committed since reset. A head arrival that opened an empty tree
+takes a few cycles to reach the window, so the beats that follow it are
+unwrapped against the newest committed rank rather than against the frame of
+the last entry before the tree emptied.
 
 Under SP the wide rank is {*k*, round}, and ``last_round[q]`` is set to round at
 the commit of every accepted beat. Under WFQ ``last_finish[q]`` is set to *w* at
@@ -331,7 +339,8 @@ The window in force during cycle *t* is formed from the registers and the
 entry of cycle *t* - 1, which the registers take in only at the end of *t*.
 Outside SP, with *w'* the clamped wide rank of that entry:
 
-* if no entry entered in *t* - 1, ``base_f = base`` and ``high_f = high``;
+* if no entry entered in *t* - 1, ``base_f = base`` and ``high_f = high``,
+  and the global window is empty in force when ``empty(t - 1)``;
 * if it entered and ``empty(t - 1)``, ``base_f = high_f = w'``;
 * otherwise ``base_f = min(base, w')`` and ``high_f = max(high, w')``.
 
