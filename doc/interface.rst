@@ -20,6 +20,12 @@ processing time). The block has one clock (``clk``, 360 MHz) and one
 active-low asynchronous reset (``rst_n``). It orders descriptors only and
 never sees packet bytes.
 
+Sizes in this document are those of the shipped build. A small build with 8
+queues, 32 descriptors and a 2-way, 3-level tree of 14 entries exists for
+proofs and unit tests. It follows the same rules with its own sizes: the
+queue limit of BAD_QUEUE, QSEL and QUEUE_COUNT is 8, FREE_COUNT resets to 32,
+and the stale-entry limit of section 9 is 6.
+
 Every rule in this document is stated at the ports, or at the two observation
 interfaces of section 13, so that a testbench can predict every output.
 
@@ -122,11 +128,12 @@ status      32:30   status code below
 reserved    39:33   zero
 =========== ======= ====================================================
 
-The status codes are listed below in the order in which they are checked.
-The first code whose condition holds at the commit is returned. Only ACCEPT
-stores the descriptor. Every other status drops it and increments the drop
-counter of the queue when the queue number addresses one of the block's
-queues.
+The status codes are listed below in the order in which they are checked. The
+first code whose condition holds at the commit is returned. Only ACCEPT stores
+the descriptor. Every other status drops it and increments the drop counter of
+the queue when the queue number addresses one of the block's queues. Lowering
+QUEUE_COUNT below a queue that holds descriptors leaves them queued and sent
+as before, and only new beats of that queue get BAD_QUEUE.
 
 ==== ============ ==========================================================
 Code Name         Condition
@@ -480,7 +487,8 @@ with SLVERR. A read of an unmapped offset returns zero with SLVERR. A write to
 a read-only register is ignored and answered with OKAY. Bits outside a field
 are ignored on write and read as zero. Per-queue registers are reached through
 QSEL, which holds all 32 bits written. When QSEL is 16,384 or more, a per-queue
-access is answered with SLVERR, and a read of it returns zero.
+access is answered with SLVERR, and a read of it returns zero. Every other
+access, a refused POLICY write or enable included, is answered with OKAY.
 
 10.2 Global registers
 ---------------------
@@ -520,12 +528,11 @@ and gives the version in its lower half, so this release reads 0x0101 there
 CREDIT_BAL, WINDOW_BASE, FREE_COUNT, TREE_COUNT) and counters return a value
 that they held at some cycle between the read address handshake and the read
 response. QUEUE_COUNT resets to, and is capped at, the number of queues of the
-build (16,384, or 8 in the small build). Pop counters count at the pop
-decision, before the descriptor reaches the output FIFO. A POLICY write is
-accepted only while STATUS.DRAINED is 1. Otherwise it is ignored and sets
-ERROR.POLICY. Values outside the five policies are ignored in the same way.
-When a refusal and a write of one to its ERROR bit fall in the same cycle, the
-bit stays set.
+build (16,384). Pop counters count at the pop decision, before the descriptor
+reaches the output FIFO. A POLICY write is accepted only while STATUS.DRAINED
+is 1. Otherwise it is ignored and sets ERROR.POLICY. Values outside the five
+policies are ignored in the same way. When a refusal and a write of one to its
+ERROR bit fall in the same cycle, the bit stays set.
 
 10.3 Per-queue registers
 ------------------------
@@ -557,10 +564,12 @@ A read of QCTRL, QCOST, QBUDGET, QCAP or QDEPTH, or a write of one of the
 first four, takes one enqueue slot. ``s_enq_tready`` is low for one cycle and
 the access travels the enqueue pipeline in that slot, reading in the same
 stage as a beat and writing at the commit. Its response follows its commit
-within 4 cycles, so its latency is bounded under full traffic. A deferred
-enable takes an enqueue slot in the same way. QDROPS and QPOPS are read from a
-copy of the counters and take no slot. A counter read includes every event
-that occurred before its read address handshake.
+within 4 cycles, so its latency is bounded under full traffic. A per-queue
+read and a per-queue write in flight together take their slots one after the
+other, in either order. A deferred enable takes an enqueue slot in the same
+way. QDROPS and QPOPS are read from a copy of the counters and take no slot. A
+counter read includes every event that occurred before its read address
+handshake.
 
 10.5 Drain and policy change
 ----------------------------
