@@ -346,14 +346,15 @@ beat. At the commit:
   or dropped if an EXTRACT takes it, and a reinsert of the old generation is
   dropped before it enters the list.
 
-The queue is flushing (QCTRL.FLUSHING) from *d* until its walk is done and no
-entry of its old generation remains in the list. This takes at most the walk
-and two passes of the SCRUB operation plus 48 cycles. A pass visits the 128
-rows one SCRUB at a time, 256 cycles apart, and visits a row once more for
-each further flushed entry it holds, so two passes take at most
-2 x (128 + 7) x 256 cycles (2 x (4 + 7) x 64 in the small build). At most 8
-queues flush at a time. A disable that finds 8 queues flushing waits, and its
-write response is returned when it commits.
+The queue is flushing (QCTRL.FLUSHING) from *d* until its walk is done and,
+when it held descriptors at *d*, until a full pass of the SCRUB operation
+begun after *d* has found no entry of its old generation in the list. This
+takes at most the walk and two passes of the SCRUB operation plus 48 cycles. A
+pass visits the 128 rows one SCRUB at a time, 256 cycles apart, and visits a
+row once more for each further flushed entry it holds, so two passes take at
+most 2 x (128 + 7) x 256 cycles (2 x (4 + 7) x 64 in the small build). At most
+8 queues flush at a time. A disable that finds 8 queues flushing waits, and
+its write response is returned when it commits.
 
 Writing 1 to QCTRL.ENABLE enables a disabled queue at the commit of the
 write. While the queue is flushing the enable is held (QCTRL.PENDING reads 1)
@@ -366,16 +367,18 @@ cancels it. Writing the value that the queue already has changes nothing.
 8.1 Access
 ----------
 
-Registers are 32 bits wide and aligned. Byte strobes are ignored: every
-write replaces the whole register. A read or write of an offset not listed,
+Registers are 32 bits wide and aligned. Byte strobes are ignored: every write
+replaces the whole register. A read or write of an offset not listed,
 including one with address bits 1:0 not zero, returns SLVERR and has no
-effect, as does a per-queue access while QSEL is at or above 4,096. A write
-to a read-only register returns OKAY and has no effect. Reads and writes are
-handled one at a time. A write takes effect after its W handshake and before
-its B response, and a per-queue access takes the cycles its unit needs, with
-its response returned when it is done. The exceptions are PAUSE, which can
-still let an EXTRACT be selected up to 8 cycles after the B response of the
-write that sets it, and QGAP and QTAU (section 5.4).
+effect, as does a per-queue access while QSEL is at or above 4,096. A write to
+a read-only register returns OKAY and has no effect. Bits outside a field are
+ignored on write and read as zero. One access is handled at a time over both
+channels, and reads and writes take turns when both wait. A write takes effect
+after its W handshake and before its B response, and a per-queue access takes
+the cycles its unit needs, with its response returned when it is done. The
+exceptions are PAUSE, which can still let an EXTRACT be selected up to 8
+cycles after the B response of the write that sets it, and QGAP and QTAU
+(section 5.4).
 
 8.2 Global registers
 --------------------
@@ -421,7 +424,7 @@ Offset  Name      Type Content
 0x088   QGAP      RW   gap, bits 23:0
 0x08C   QTAU      RW   tau, bits 23:0
 0x090   QCAP      RW   occupancy cap, bits 14:0, a value above 16,384
-                       reads back as written and acts as 16,384
+                       reads back as written and limits nothing
 0x094   QDEPTH    RO   occupancy of the queue
 0x098   QSENT     RO   descriptors of the queue sent
 0x09C   QDROPPED  RO   descriptors of the queue rejected or discarded
