@@ -342,7 +342,7 @@ uint32_t Model::status_of(const EnqFields &f, uint32_t queue_count, bool enabled
   uint32_t limit = std::min(queue_count, sizes_.queues);
   if (f.reserved || f.queue >= limit) return ST_BAD_QUEUE;
   if (!enabled || flushing) return ST_DISABLED;
-  if (queues_[f.queue].fifo.size() >= std::min(cap, CAP_MAX)) return ST_QUEUE_FULL;
+  if (queues_[f.queue].fifo.size() >= cap) return ST_QUEUE_FULL;
   if (!store_has_room) return ST_STORE_FULL;
   return ST_ACCEPT;
 }
