@@ -265,12 +265,15 @@ SRPT   units of the beat
 ====== =========================================================================
 
 Under HOST, ``ref`` is ``base`` unless the global window is empty in force
-during cycle *c* - 1 (section 7.2). It is then ``last_w``, the wide rank of the
-newest beat committed with ACCEPT before cycle *c*, under any policy, or 0
-when none has committed since reset. A head arrival that opened an empty tree
-takes a few cycles to reach the window, so the beats that follow it are
-unwrapped against the newest committed rank rather than against the frame of
-the last entry before the tree emptied.
+during cycle *c* - 1 (section 7.2). Let *u* then be the last cycle before *c*
+in which the global window was not empty in force. ``ref`` is the wide rank
+of the first head arrival committed after cycle *u* and before cycle *c*,
+or, when there is none, of the newest head arrival committed before cycle
+*c*, under any policy. It is 0 when no head arrival has committed since
+reset. A head arrival that opens an empty tree takes three cycles to reach
+the window, so the beats committed meanwhile are unwrapped against the rank
+that will open the window rather than against the frame of the last entry
+before the tree emptied.
 
 Under SP the wide rank is {*k*, round}, and ``last_round[q]`` is set to round at
 the commit of every accepted beat. Under WFQ ``last_finish[q]`` is set to *w* at
