@@ -301,63 +301,64 @@ observed op, so each op is taken in under the policy of its own cycle.
 ======================================
 
 Under HOST, a beat committed while the global window is empty in force is
-unwrapped against ``last_w``, the newest wide rank committed with ACCEPT,
-instead of the base in force. The rank engine selects the reference in E3 by
-the registered empty state, and it forwards the rank of the beat in E4. The
-change was reviewed by a reviewer who had no part in it and worked from the
-requirements and the interface specification. The findings are listed below.
+unwrapped against the first head arrival committed since the window became
+empty in force, or against the newest head arrival when none has committed
+since then, instead of against the base in force. The rank engine selects
+the reference in E3 by the registered empty state and forwards the head
+arrival in E4. The first form of the change, which took the newest committed
+rank of any beat, was reviewed by a reviewer who had no part in it and worked
+from the requirements and the interface specification. Finding 1 led to the
+rule as built, which was reviewed again in the same way (section 11).
 
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
 == ============================================ ======== ========================================== ===================================
-1  After reset under HOST, with pops held off   serious  While the window is empty in force, the    to be named
-   by credits, queue 1 commits host ranks                reference is the wide rank of the oldest
-   0x0000, 0x6000 and 0xC000 in consecutive              head arrival not yet in the window in
-   cycles and queue 2 a head arrival of 0x2000           force (the push register, else the head
-   in the next. Queue 2 is unwrapped against             arrival in E5, else the accepted head
-   0xC000, a backlogged rank outside the                 arrival in E4), and ``last_w`` only when
-   window, to 0x0001_2000, and is clamped HIGH           none is in flight. That entry opens the
-   to key 0x7FFF and counted in CNT_CLAMPS.              window, so every beat of the burst is
-   The only live key is 0x0000, so 0x2000                unwrapped in the frame that ``base_f``
-   must enter unclamped, as it does one cycle            takes when it enters.
+1  After reset under HOST, with pops held off   serious  While the window is empty in force, the    hu2_host_unwrap_burst
+   by credits, queue 1 commits host ranks                reference is the first head arrival
+   0x0000, 0x6000 and 0xC000 in consecutive              committed since it became empty in force,
+   cycles and queue 2 a head arrival of 0x2000           which opens the window, so a backlogged
+   in the next. Queue 2 is unwrapped against             rank never becomes the reference and the
+   0xC000, a backlogged rank outside the                 beats of a burst are unwrapped in the
+   window, to 0x0001_2000, and is clamped HIGH           frame that ``base_f`` takes when that
+   to key 0x7FFF and counted in CNT_CLAMPS.              entry enters.
+   The only live key is 0x0000, so 0x2000
+   must enter unclamped, as it does one cycle
    later. Head arrivals alone drift in the
    same way (0x0000, 0x7000, 0xE000, then
    0x1000 is clamped HIGH from 0x0001_1000)
-2  The plan forwards the rank of the beat       minor    The forward is taken only with             to be named
-   committing in E4, and a refused beat also             ``qm_commit_e4``, the ACCEPT that writes
-   commits there. With the tree empty, queue 1           ``last_w``. The sum for each reference
-   accepted at 0x0000, queue 5 (QCAP 0)                  can be formed in E3 and picked at the E4
-   refused QUEUE_FULL at 0x9000 and queue 2 at           register, so the E4 status does not
-   0x7000 in consecutive cycles, a forward               reach the adder.
+2  The plan forwards the rank of the beat       minor    Only a head arrival committed with ACCEPT  hu3_host_unwrap_refused
+   committing in E4, and a refused beat also             is forwarded or kept as the reference. The
+   commits there. With the tree empty, queue 1           sum for each reference is formed in E3 and
+   accepted at 0x0000, queue 5 (QCAP 0)                  picked at the E4 register, so the E4
+   refused QUEUE_FULL at 0x9000 and queue 2 at           status does not reach the adder.
+   0x7000 in consecutive cycles, a forward
    without ACCEPT unwraps queue 2 to
    0xFFFF_7000, which is clamped LOW to key
    0x8001 and pops ahead of queue 1. Against
    queue 1, 0x7000 enters unclamped
-3  Queue 1 holds the only entry, key 0x0000,    minor    None in the design. The same lag exists    to be named
-   and its pop is decided in cycle p. Head               while the tree holds entries. With
-   arrivals of queue 2 at 0x7FF0 and queue 3             entries 0x0000 and 0x7FF0 and the first
-   at 0x8010 commit in p + 1 and p + 2. The              popped in p, 0x8010 committed in p + 1
-   window in force during p + 1 still holds              to p + 3 is clamped in the same way, and
-   the popped entry, so queue 3 is unwrapped             it needs a key 2^15 from a minimum popped
-   against base 0 to 0xFFFF_8010. Behind                 at most three cycles before. The
-   queue 2 alone it is clamped LOW to key                interface specification, section 6, is
-   0xFFF1 and pops first, although it lies               to state that the base in force during
-   0x20 above the only live key. Section 6               *c* - 1 does not take in the pops of
-   says that the frame of the last entry is              cycles *c* - 3 to *c*.
-   not used after the tree empties
+3  Queue 1 holds the only entry, key 0x0000,    minor    None in the design. The same lag exists    rv1_window_lag_global
+   and its pop is decided in cycle p. Head               while the tree holds entries, and it
+   arrivals of queue 2 at 0x7FF0 and queue 3             needs a key 2^15 from a minimum popped at
+   at 0x8010 commit in p + 1 and p + 2. The              most three cycles before. The interface
+   window in force during p + 1 still holds              specification, section 6, states that the
+   the popped entry, so queue 3 is unwrapped             base in force during *c* - 1 does not take
+   against base 0 to 0xFFFF_8010. Behind                 in the pops of cycles *c* - 3 to *c* - 1.
+   queue 2 alone it is clamped LOW to key
+   0xFFF1 and pops first, although it lies
+   0x20 above the only live key
 == ============================================ ======== ========================================== ===================================
 
 The reviewer found that the change cures a second head arrival one to three
 cycles behind a first, with ranks that straddle the antipode of a base left by
-an earlier drain. The rule also held for a backlogged beat
-committed behind a head arrival still in the push FIFO, keys across the 16-bit
-wrap and exactly 2^15 from the reference, a REPLACE that takes the last entry
-and inserts a waiting head arrival, per-queue register slots between beats, a
-reset in mid-traffic with a beat in the first cycle after it, and a policy
-change on a drained tree. The value that ``last_w`` holds when a beat opens an
-empty tree is not visible at the ports, because that beat enters unclamped
-with its host rank as key and later ranks are unwrapped relative to it. The
-reset value and a value left by another policy are therefore both correct. The clamp of the
-interface specification, section 7.3, is unchanged and bounds each entering
-key whatever its reference, so the findings change the order and the clamp
-count but keep all live keys within half the window of the minimum.
+an earlier drain. The rule also held for a backlogged beat committed behind a
+head arrival still in the push FIFO, keys across the 16-bit wrap and exactly
+2^15 from the reference, a REPLACE that takes the last entry and inserts a
+waiting head arrival, per-queue register slots between beats, a reset in
+mid-traffic with a beat in the first cycle after it, and a policy change on a
+drained tree. The reference used when a beat opens an empty tree is not
+visible at the ports, because that beat enters unclamped with its host rank
+as key and later ranks are unwrapped relative to it, so the reset value and a
+value left by another policy are both correct. The clamp of the interface
+specification, section 7.3, is unchanged and bounds each entering key
+whatever its reference, so the findings change the order and the clamp count
+but keep all live keys within half the window of the minimum.

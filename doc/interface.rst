@@ -273,7 +273,9 @@ or, when there is none, of the newest head arrival committed before cycle
 reset. A head arrival that opens an empty tree takes three cycles to reach
 the window, so the beats committed meanwhile are unwrapped against the rank
 that will open the window rather than against the frame of the last entry
-before the tree emptied.
+before the tree emptied. The base in force during *c* - 1 does not take in
+the pops of cycles *c* - 3 to *c* - 1, so a beat can still be unwrapped
+against a minimum popped in those cycles.
 
 Under SP the wide rank is {*k*, round}, and ``last_round[q]`` is set to round at
 the commit of every accepted beat. Under WFQ ``last_finish[q]`` is set to *w* at
