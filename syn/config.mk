@@ -54,10 +54,13 @@ export MACRO_PLACE_HALO = 2 2
 endif
 
 # Insertion delay of the chip's clock tree at the registers beside the unit
-# (ps), read by the SDC. The reduced-size units keep the clock at the port,
-# because their own trees are short and their layouts were signed off so.
+# (ps), read by the SDC, at the slow and at the fast corner. The reduced-size
+# units keep the clock at the port, because their own trees are short and
+# their layouts were signed off so.
 ifeq ($(PNR_SIZE),full)
-export JF_CLOCK_LATENCY = 850
+export JF_CLOCK_LATENCY      = 850
+export JF_CLOCK_LATENCY_FAST = 425
 else
-export JF_CLOCK_LATENCY = 0
+export JF_CLOCK_LATENCY      = 0
+export JF_CLOCK_LATENCY_FAST = 0
 endif
