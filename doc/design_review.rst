@@ -362,3 +362,70 @@ value left by another policy are both correct. The clamp of the interface
 specification, section 7.3, is unchanged and bounds each entering key
 whatever its reference, so the findings change the order and the clamp count
 but keep all live keys within half the window of the minimum.
+
+11 Second review of the HOST unwrap reference
+=============================================
+
+The rule as built takes the reference of a HOST beat committed while the
+global window is empty in force from the first head arrival committed since
+the window became empty in force, or from the newest head arrival when none
+has. The rank engine keeps both in registers, forwards the head arrival in E4
+and picks by the registered empty state. A reviewer who had no part in the
+rule worked from the requirements and the interface specification, and found
+the faults listed below. In both cases the expected order follows from
+comparing each key modulo 2^16 with the minimum when it enters.
+
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  Queue 1 holds the only entry, key 0x0000,    serious  While the window is empty in force during  to be named
+   and its pop, decided in cycle p, uses the             c - 1, ref is the oldest head arrival
+   last credit. Head arrivals of queue 2 at              committed before c that has not entered
+   0x0000, queue 3 at 0x7000 and queue 4 at              the tree before c - 1. The rank engine
+   0xE000 commit in p + 1, p + 3 and p + 4. The          takes it from the push register of the
+   window is empty in force from p + 2, so               tracker, else from the head arrival in E5,
+   queue 2, which opens it in p + 3, is never            else from the one in E4. With none waiting
+   the reference. Queue 3 is unwrapped against           the beat opens the tree itself, so no
+   queue 2 as the newest, and queue 4 against            newest register is needed.
+   queue 3 as the first, to 0x0000_E000, which
+   is clamped HIGH to key 0x7FFF and pops last.
+   It lies 0x2000 below the minimum 0x0000, and
+   committed in p + 5 it is unwrapped to
+   0xFFFF_E000, clamped LOW to key 0xF001 and
+   pops first. Two head arrivals committed in p
+   and p + 1 fail in the same way, the second
+   as the newest
+2  Queue 1 holds the only entry, key 0x0000,    serious  Same fix as finding 1, because the E5 head to be named
+   for its only descriptor, and its pop,                 arrival waits in the push register when
+   decided in cycle p, uses the last credit.             the window is empty in force. A newest
+   Its next beat, at 0x7000, commits in p, so            register kept instead must also take the
+   it becomes a head arrival in E5 and opens             head arrivals of E5, and the E4 beat,
+   the tree in p + 2. A head arrival of queue 2          which is newer, wins when both write in
+   at 0xE000 committing in p + 3 must be                 one cycle.
+   unwrapped against it to 0x0000_E000 and
+   enter unclamped behind it. The rank engine
+   learns of head arrivals only from
+   qm_head_pre_e4 and qm_commit_e4
+   (Jarafuel-PIFO microarchitecture, section
+   5.1), and head_pre is false for the E5 head
+   arrival. The newest register keeps 0x0000,
+   so queue 2 is unwrapped to 0xFFFF_E000,
+   clamped LOW to key 0xF001 and pops first
+== ============================================ ======== ========================================== ===================================
+
+The rule held for the original case, in which queue 0 drains and head
+arrivals at 32,000 and 33,000 commit one, two, three or four cycles apart. In
+each spacing 33,000 is unwrapped against 32,000, enters unclamped and pops
+second. It also held for the first two cases of section 10, for a head
+arrival that opens the tree and is popped before a second one enters, for a
+burst of head arrivals with backlogged beats of their queues between them, for
+keys across the 16-bit wrap (0x0010 behind 0xFFF0) and for a key exactly
+2^15 from the reference (0x8000 behind 0x0000, clamped LOW to key 0x8001 and
+popped first, as with a window in force). A REPLACE that inserts a waiting
+head arrival as the last entry leaves never empties the window in force, so
+the base is the reference throughout. After a reset in mid-traffic the
+reference is 0, and a beat in the first cycle after the sweep opens the tree
+with its host rank as key. After a drain and a policy change the reference is
+a rank of the old policy, which the opening beat does not show. The third case
+of section 10 still fails as recorded there, because the window in force
+during p + 1 still holds the popped entry and the rule does not apply.
