@@ -265,17 +265,14 @@ SRPT   units of the beat
 ====== =========================================================================
 
 Under HOST, ``ref`` is ``base`` unless the global window is empty in force
-during cycle *c* - 1 (section 7.2). Let *u* then be the last cycle before *c*
-in which the global window was not empty in force. ``ref`` is the wide rank
-of the first beat with ``head_pre`` committed with ACCEPT after cycle *u* and
-before cycle *c*, or, when there is none, of the newest beat with
-``head_pre`` committed with ACCEPT before cycle *c*, under any policy. It is
-0 when no such beat has committed since reset. A head arrival that opens an
-empty tree takes three cycles to reach the window, so the beats committed
-meanwhile are unwrapped against the rank that will open the window rather
-than against the frame of the last entry before the tree emptied. The base in force during *c* - 1 does not take in
-the pops of cycles *c* - 3 to *c* - 1, so a beat can still be unwrapped
-against a minimum popped in those cycles.
+during cycle *c* - 1 (section 7.2). It is then the wide rank of the oldest head
+arrival (section 8.1) committed before cycle *c* that has not entered the tree
+before cycle *c* - 1, under any policy, or ``base`` when there is none. That
+head arrival is the one that opens the window, so the beats committed before
+it reaches the window are unwrapped in its frame rather than in the frame of
+the last entry before the tree emptied. The base in force during *c* - 1 does
+not take in the pops of cycles *c* - 3 to *c* - 1, so a beat can still be
+unwrapped against a minimum popped in those cycles.
 
 Under SP the wide rank is {*k*, round}, and ``last_round[q]`` is set to round at
 the commit of every accepted beat. Under WFQ ``last_finish[q]`` is set to *w* at
