@@ -227,7 +227,12 @@ pp3_srpt_same_queue_pops, corner_enq_last_pop, pp4_srpt_stale_replace,
 pp5_srpt_flush_root and pp6_srpt_policy_change.
 
 8 Review of the registered walker
-==========================
+=================================
+
+The walker now follows each discarded list from both ends with registered
+addresses and data. The change was reviewed by a reviewer who had no part in
+it. The findings are listed below.
+
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
 == ============================================ ======== ========================================== ===================================
@@ -243,7 +248,18 @@ pp5_srpt_flush_root and pp6_srpt_policy_change.
    area, and the walker paragraph and the macro          (sections 5.3 and 7.2).
    tables of the microarchitecture document
    no longer held
-== ============================================ ======== ========================================== ============================
+== ============================================ ======== ========================================== ===================================
+
+The reviewer also worked through lists of 1 to 6 entries, pops decided in the
+cycle before and in the cycle of the disable commit, an enqueue fixed up in
+E5 behind a popped last descriptor, the reuse of freed entries whose previous
+index is stale, the write port of the walker free list and a full record
+FIFO, and found that each held. The tail of a flush record is the same E4
+tail that a beat of the queue in E4 links behind. These cases are run by
+reclaim_small, qm_small (flush tail and previous indices against the queue
+manager model), dr06_disable_race, corner_flush_root and
+dr08_walker_progress. The look-ahead reads of the payload and the next word
+were left as they are (microarchitecture document, section 5.2).
 
 9 Review of the window that follows the tree a cycle late
 =========================================================
@@ -265,18 +281,6 @@ The findings are listed below.
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
 == ============================================ ======== ========================================== ===================================
-
-The reviewer also worked through lists of 1 to 6 entries, pops decided in the
-cycle before and in the cycle of the disable commit, an enqueue fixed up in
-E5 behind a popped last descriptor, the reuse of freed entries whose previous
-index is stale, the write port of the walker free list and a full record
-FIFO, and found that each held. The tail of a flush record is the same E4
-tail that a beat of the queue in E4 links behind. These cases are run by
-reclaim_small, qm_small (flush tail and previous indices against the queue
-manager model), dr06_disable_race, corner_flush_root and
-dr08_walker_progress. The look-ahead reads of the payload and the next word
-were left as they are (microarchitecture document, section 5.2).
-=======
 1  Pops of 100 and 200 in consecutive cycles,   minor    None in the design, because the window in  rv1_window_lag_global (the
    then a key of 32,900 over 32,000: the                 force is never wider than the tree allows. ``clamp_by_lag`` cover of the
    window in force still has base 100, so the            The interface specification, section 7,    model), rank_full and rank_small
