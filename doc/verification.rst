@@ -2202,17 +2202,87 @@ cells at full size in ``make synth`` at commit aa342ac). ``PNR_SIZE=small``, the
 ``rtl/jf_pifo_small.f`` and ``PNR_SIZE=full`` reads ``rtl/jf_pifo.f``. Both
 define ``JF_ASAP7_MACROS``, so an array above 4,096 bits is tiled onto
 fakeregfile macros, which the flow's macro placer places. Every unit is laid
-out from the same config (``syn/config.mk``) and SDC (``syn/jf_pifo.sdc``):
-a 2,778 ps clock, and port delays of 30 percent of the period (maximum) and
-5 percent (minimum) on every data port. The port delays are given against a
-virtual clock (``clk_chip``) whose source latency stands for the insertion
-delay of the chip's clock tree at the registers beside the unit, and the real
-clock carries the same figure as ideal latency until the flow propagates its
-own tree. ``syn/config.mk`` sets it to 850 ps at full size, within the 730 to
-1,040 ps that the full-size ``jf_rank`` tree reached at commit ffc27e7, and to
-0 at the small size, whose units have short trees and were signed off with the
-clock at the port. The config is the same for every unit of a size, and the
-SDC sets no timing exception.
+out from the same config (``syn/config.mk``) and SDC (``syn/jf_pifo.sdc``)
+with a 2,778 ps clock. The ports of the block keep a budget of 30 percent of
+the period (maximum delay) and 5 percent (minimum). A net between two units
+is given a boundary time *s*, the time after the clock edge at which it is
+due at the boundary. The unit that drives it gets an output delay of the
+period less *s* and the unit that receives it an input delay of *s*, so the
+two sides of every crossing add up to exactly one period, and a unit that
+passes a net through keeps the time between the boundary times of its input
+and its output. A path through two or three units is thereby held to one
+period in all, as in the whole block. The minimum delay is 0 on both sides
+of a crossing, so the driving unit need only launch after the clock edge and
+the receiving unit holds against a signal that changes at the edge. The
+ports take the names of the nets of the top level, except three inputs
+whose nets the SDC names (``tree_sp_mode``, ``qm_tick_e0``,
+``tree_first_key``). Outputs that no unit reads keep the block's budget.
+
+The boundary times come from OpenSTA at the WC corner, with an ideal clock,
+zero port delays and the fan-out buffering of ``make synth``: on the flow's
+synthesis of each unit at the small size, and on the units of the full-size
+``make synth`` netlist, both at commit 403bd4e. For every port it gives the
+worst path from a register to an output, from an input to a register and
+from an input to an output. The slack of a path that crosses units is shared
+evenly among the units it passes. A net is due at 30 percent of the period,
+or at 70 percent where its driving side is the longer, unless that would
+leave a unit less than this share, and the SDC lists every other net with
+the figures behind it. Where the two sizes differ, a second time applies at
+full size (``PNR_SIZE``). The paths named in the table below cross three
+units each: the refill clamp from the next word (``qm_la_next`` to
+``tree_op_refill_clamp``), the push clamp from the window registers
+(``rank_sp_rh_q`` to ``tree_op_push_clamp``) and the read address of the
+candidate select (``tree_second_entry`` to ``aft_la_index``). Each figure is
+the need of a unit and its budget (ps).
+
+===================================== ===== ============ ============== ============
+Path (units in order)                 Size  Driving      Feed-through   Receiving
+===================================== ===== ============ ============== ============
+refill clamp (jf_qm, jf_aft, jf_tree) small 99 of 415    1,075 of 1,375 744 of 988
+\                                     full  471 of 550   1,089 of 1,160 989 of 1,068
+push clamp (jf_rank, jf_aft, jf_tree) small 160 of 390   1,082 of 1,315 844 of 1,073
+\                                     full  160 of 390   930 of 1,170   1,015 of 1,218
+read address (jf_tree, jf_aft, jf_qm) small 897 of 1,375 88 of 570      498 of 833
+\                                     full  972 of 1,375 57 of 570      326 of 833
+===================================== ===== ============ ============== ============
+
+The worst setup slack of each unit before placement is listed below (ps),
+from the same OpenSTA run with the earlier SDC, which gave every port 30
+percent of the period, and with the boundary times. The full-size figures
+are those of the units of the ``make synth`` netlist. With the boundary
+times no unit misses the clock before placement. The earlier SDC left
+``jf_aft`` short at both sizes and ``jf_rank`` at full size, because it gave
+a feed-through 1,112 ps and a receiving unit 1,945 ps whatever the path
+needed, and it passed paths across units of up to 1.8 periods.
+
+============== ============== ======= ============= =======
+Unit           Small, earlier Small   Full, earlier Full
+============== ============== ======= ============= =======
+``jf_qm``      +920.4         +243.8  +1,111.2      +79.4
+``jf_aft``     -111.2         +233.0  -105.0        +71.4
+``jf_tree``    +957.8         +228.9  +419.7        +79.0
+``jf_rank``    +23.0          +230.4  -173.4        +230.4
+``jf_deq``     +785.3         +300.9  +867.9        +300.9
+``jf_regs``    +1,499.7       +421.8  +1,435.1      +421.8
+``jf_reclaim`` +1,392.1       +371.3  +958.2        +312.9
+============== ============== ======= ============= =======
+
+The port delays are given against a virtual clock (``clk_chip``) whose
+source latency stands for the insertion delay of the chip's clock tree at
+the registers beside the unit, and the real clock carries the same figure as
+ideal latency until the flow propagates its own tree. ``syn/config.mk`` sets
+it to 850 ps at full size, within the 730 to 1,040 ps that the full-size
+``jf_rank`` tree reached at commit ffc27e7, and to 0 at the small size, whose
+units have short trees and were signed off with the clock at the port. One
+SDC serves both corners, and OpenSTA's ``set_clock_latency`` takes no
+corner, so the setup checks use the slow-corner figure and every hold check
+is moved to the fast-corner figure, 400 ps at full size (0.47 of 850 ps, the ratio of FF to
+SS delay on the worst paths of three units). The SDC lowers every input
+minimum delay and raises every output minimum delay by the 450 ps
+difference. At full size the input hold checks at the slow corner are thus
+about 450 ps stricter than the chip's tree would make them, which the flow
+meets with hold buffers on short input paths. The config is the same for
+every unit of a size, and the SDC sets no timing exception.
 
 ``syn/pnr_check.tcl`` runs at the end of ``make pnr`` and writes
 ``jf_signoff.rpt`` in the unit's report folder, one line per figure, ending

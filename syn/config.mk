@@ -7,6 +7,7 @@
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_TOP)_$(PNR_SIZE)
+export PNR_SIZE
 
 # File list: sources, include directories and defines, one -f level deep
 RTL_F_WORDS = $(shell cd $(REPO_DIR) && sed -e 's|//.*||' $(RTL_F) \
@@ -54,12 +55,14 @@ export MACRO_PLACE_HALO = 2 2
 endif
 
 # Insertion delay of the chip's clock tree at the registers beside the unit
-# (ps), read by the SDC, at the slow and at the fast corner. The reduced-size
-# units keep the clock at the port, because their own trees are short and
-# their layouts were signed off so.
+# (ps), read by the SDC, at the slow and at the fast corner. The fast figure
+# is 0.47 of the slow one, the ratio of FF to SS delay on the worst paths of
+# jf_deq, jf_tree and jf_aft. The reduced-size units keep the clock at the
+# port, because their own trees are short and their layouts were signed off
+# so.
 ifeq ($(PNR_SIZE),full)
 export JF_CLOCK_LATENCY      = 850
-export JF_CLOCK_LATENCY_FAST = 425
+export JF_CLOCK_LATENCY_FAST = 400
 else
 export JF_CLOCK_LATENCY      = 0
 export JF_CLOCK_LATENCY_FAST = 0

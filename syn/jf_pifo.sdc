@@ -60,64 +60,79 @@ set port_net {
 }
 set boundary_default [expr {round($clk_period * 0.30)}]
 
-# Figures are OpenSTA at WC with an ideal clock and zero port delays, on the
-# flow's synthesis of each unit at PNR_SIZE=small (commit 403bd4e) after
-# pre-placement buffering. Each crossing's left-over is shared evenly among
-# the units that a path passes, which leaves every unit at least 229 ps.
+# Figures are OpenSTA at WC with an ideal clock and zero port delays, after
+# pre-placement buffering, on the flow's synthesis of each unit at the small
+# size and on the units of the full-size make synth netlist, both of commit
+# 403bd4e. Where two figures are given, the second is that of full size. Each
+# crossing's left-over is shared evenly among the units that its path passes,
+# which leaves every unit at least 229 ps at the small size and 71 ps at full
+# size. A second boundary time applies at full size.
+set full_size [expr {[info exists ::env(PNR_SIZE)] && $::env(PNR_SIZE) eq "full"}]
 set boundary {}
+proc boundary_time {net small {full ""}} {
+  if {$::full_size && $full ne ""} {
+    set small $full
+  }
+  dict set ::boundary $net $small
+}
 
 # Clamp outcomes on the op bus. jf_rank window registers 160 ps
-# (rank_sp_rh_q), jf_aft clamp 1,082 ps, jf_tree level-2 compare 844 ps
-# (tree_op_push_clamp). The refill clamp from the next word is 99 ps in
-# jf_qm, 1,075 ps in jf_aft and 744 ps in jf_tree.
-dict set boundary rank_sp_rh_q         390
-dict set boundary rank_sp_rb_q         460
-dict set boundary rank_high_q          525
-dict set boundary rank_base_q          550
-dict set boundary regs_policy          530
-dict set boundary qm_la_next           415
-dict set boundary tree_op_push_clamp   1705
-dict set boundary tree_op_refill_clamp 1790
-dict set boundary tree_op_clamp        1945
-dict set boundary tree_op_entry        1945
+# (rank_sp_rh_q), jf_aft clamp 1,082/930 ps, jf_tree level-2 compare
+# 844/1,015 ps (tree_op_push_clamp). The refill clamp from the next word is
+# 99/471 ps in jf_qm, 1,075/1,089 ps in jf_aft and 744/989 ps in jf_tree.
+boundary_time rank_sp_rh_q         390
+boundary_time rank_sp_rb_q         460
+boundary_time rank_high_q          525
+boundary_time rank_base_q          550
+boundary_time regs_policy          530
+boundary_time qm_la_next           415  550
+boundary_time tree_op_push_clamp   1705 1560
+boundary_time tree_op_refill_clamp 1790 1710
+boundary_time tree_op_clamp        1945
+boundary_time tree_op_entry        1945
 
-# Rest of the op bus. jf_deq grant 89 ps, jf_aft 362 to 415 ps to the op
-# kind and refill flag, jf_tree 726 ps (tree_op_kind)
-dict set boundary deq_grant            390
-dict set boundary tree_op_ready        445
-dict set boundary tree_op_kind         1680
-dict set boundary tree_op_refill       1715
-dict set boundary tree_op_push_key     1210
-dict set boundary tree_op_refill_key   1375
+# Rest of the op bus. jf_deq grant 89 ps, jf_qm disable 141 ps at full size,
+# jf_aft 362 to 535 ps to the op kind and refill flag, jf_tree 726/1,351 ps
+# (tree_op_kind)
+boundary_time deq_grant            390
+boundary_time qm_disable_queue_e4  833  480
+boundary_time tree_op_ready        445
+boundary_time tree_op_kind         1680 1345
+boundary_time tree_op_refill       1715
+boundary_time tree_op_push_key     1210
+boundary_time tree_op_refill_key   1375
 
-# Candidate select to the read address of jf_qm. jf_tree root 897 ps
-# (tree_second_entry), jf_aft select 88 ps, jf_qm address 498 ps
+# Candidate select to the read address of jf_qm. jf_tree root 897/972 ps
+# (tree_second_entry), jf_aft select 88/57 ps, jf_qm address 498/326 ps
 # (aft_la_index).
-dict set boundary tree_second_entry    1375
-dict set boundary aft_la_index         1945
-dict set boundary aft_la_valid         1945
+boundary_time tree_second_entry    1375
+boundary_time aft_la_index         1945
+boundary_time aft_la_valid         1945
 
-# Entering rank and its return through jf_rank. jf_aft 359 ps
-# (aft_enter_wkey), jf_rank 1,588 ps to its window and 311 ps from the head
-# flag of jf_qm to rank_wkey_e4, which jf_qm passes on in 21 ps.
-dict set boundary aft_enter_wkey       610
-dict set boundary rank_wkey_e4         1535
-dict set boundary qm_cmt_link_next     1945
+# Entering rank and its return through jf_rank. jf_aft 359/127 ps
+# (aft_enter_wkey), jf_rank 1,588/2,118 ps to its window and 311/323 ps from
+# the head flag of jf_qm to rank_wkey_e4, which jf_qm passes on in 21 ps.
+boundary_time aft_enter_wkey       610  395
+boundary_time rank_wkey_e4         1535
+boundary_time qm_cmt_link_next     1945
 
 # Pop payload, through jf_aft in 21 ps to the credit compare of jf_deq
-# (1,017 ps)
-dict set boundary aft_pop_payload      1310
+# (1,017/836 ps), and the popped entry of jf_tree (1,005 ps at full size)
+boundary_time aft_pop_payload      1310
+boundary_time tree_pop_entry       833  1945
 
 # Nets whose driving side is the longer: jf_aft pop outcomes 724 to
 # 1,355 ps, jf_qm commit and status 589 to 1,024 ps, each into registers or
 # short logic beyond
 foreach net {
   aft_clamp_valid aft_dec_deq aft_dec_last aft_dec_stale aft_pop_valid
-  aft_stale_valid qm_cmt_enq qm_commit_e4 qm_drop_valid qm_flush_count
-  qm_flush_valid qm_qop_commit_status qm_qop_rdata qm_status_code
+  aft_stale_valid qm_cmt_enq qm_commit_e4 qm_drop_valid qm_qop_commit_status
+  qm_qop_rdata qm_status_code
 } {
-  dict set boundary $net 1945
+  boundary_time $net 1945
 }
+boundary_time qm_flush_count       1945 833
+boundary_time qm_flush_valid       1945 833
 
 # Outputs that no unit reads keep the block's budget
 set unread {
