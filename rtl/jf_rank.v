@@ -102,6 +102,7 @@ module jf_rank (
 
   wire                  sp_mode = (regs_policy == JF_POL_SP);
   wire                  wfq_mode = (regs_policy == JF_POL_WFQ);
+  wire                  host_mode = (regs_policy == JF_POL_HOST);
 
   // ==========================================================================
   // Observed operation
@@ -145,6 +146,8 @@ module jf_rank (
   // Key windows
   // ==========================================================================
 
+  wire window_empty;
+
   jf_rank_window u_window (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -160,6 +163,7 @@ module jf_rank (
       .enter_wkey      (aft_enter_wkey),
       .base_w          (rank_base_w),
       .high_w          (rank_high_w),
+      .empty_w         (window_empty),
       .sp_rb           (rank_sp_rb),
       .sp_rh           (rank_sp_rh),
       .base_q          (rank_base_q),
@@ -191,7 +195,10 @@ module jf_rank (
   assign rank_init_done = init_done;
 
   wire                   write_e4;
+  reg  [  JF_WKEY_W-1:0] last_w;
   reg  [JF_QUEUE_AW-1:0] queue_e4;
+  reg  [  JF_WKEY_W-1:0] head_rank_e4;
+  reg  [  JF_WKEY_W-1:0] back_rank_e4;
   wire [    STATE_W-1:0] state_new_e4;
   wire [    STATE_W-1:0] state_rd_data;
 
@@ -308,13 +315,45 @@ module jf_rank (
     state_e3    <= (write_e4 && (queue_e4 == queue_e2)) ? state_new_e4 : state_e2;
   end
 
+  // Host rank unwrapped against a wide reference
+  function [JF_WKEY_W-1:0] unwrap_host;
+    input [JF_HRANK_W-1:0] rank;
+    input [JF_WKEY_W-1:0] reference;
+    reg [JF_KEY_W-1:0] delta;
+    reg carry;
+    reg [UPPER_W-1:0] upper;
+    begin
+      delta = rank - reference[JF_KEY_W-1:0];
+      carry = rank < reference[JF_KEY_W-1:0];
+      upper = reference[JF_WKEY_W-1:JF_KEY_W];
+      if (delta[JF_KEY_W-1] != carry) begin
+        upper = carry ? upper + 1'b1 : upper - 1'b1;
+      end
+      unwrap_host = {upper, rank};
+    end
+  endfunction
+
   // Host rank unwrapped against the base
   wire [JF_KEY_W-1:0] host_delta = hrank_e3 - rank_base_w[JF_KEY_W-1:0];
   wire host_carry = hrank_e3 < rank_base_w[JF_KEY_W-1:0];
   wire [UPPER_W-1:0] base_upper = rank_base_w[JF_WKEY_W-1:JF_KEY_W];
   wire [    UPPER_W-1:0] host_upper = (host_delta[JF_KEY_W-1] == host_carry) ? base_upper :
                                       host_carry ? base_upper + 1'b1 : base_upper - 1'b1;
-  wire [JF_WKEY_W-1:0] host_rank = {host_upper, hrank_e3};
+  wire [JF_WKEY_W-1:0] host_from_base = {host_upper, hrank_e3};
+
+  // Host rank unwrapped against the newest committed ranks
+  wire [JF_WKEY_W-1:0] host_from_last = unwrap_host(hrank_e3, last_w);
+  wire [JF_WKEY_W-1:0] host_from_head = unwrap_host(hrank_e3, head_rank_e4);
+  wire [JF_WKEY_W-1:0] host_from_back = unwrap_host(hrank_e3, back_rank_e4);
+
+  // A head arrival that opened an empty tree reaches the window a few cycles
+  // late, so while the window is empty in force the host rank is unwrapped
+  // against the newest committed rank instead. That includes the E4 beat
+  // committing now, whose outcome arrives late, so it is picked last.
+  wire host_forward = window_empty && write_e4;
+  wire [JF_WKEY_W-1:0] host_from_held = window_empty ? host_from_last : host_from_base;
+  wire [JF_WKEY_W-1:0] host_from_e4 = qm_head_pre_e4 ? host_from_head : host_from_back;
+  wire [JF_WKEY_W-1:0] host_rank = host_forward ? host_from_e4 : host_from_held;
 
   wire [JF_WROUND_W-1:0] class_base = rank_sp_rb[class_e3*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WKEY_W-1:0] wfq_start = rank_base_w + {{(JF_WKEY_W - PRODUCT_W) {1'b0}}, offset_e3};
@@ -324,11 +363,10 @@ module jf_rank (
 
   always @(*) begin
     case (regs_policy)
-      JF_POL_SP:   head_rank = {class_e3, sp_round};
-      JF_POL_WFQ:  head_rank = wfq_start;
-      JF_POL_EDF:  head_rank = deadline_e3;
-      JF_POL_SRPT: head_rank = {{(JF_WKEY_W - JF_UNITS_W) {1'b0}}, units_e3};
-      default:     head_rank = host_rank;
+      JF_POL_SP:  head_rank = {class_e3, sp_round};
+      JF_POL_WFQ: head_rank = wfq_start;
+      JF_POL_EDF: head_rank = deadline_e3;
+      default:    head_rank = {{(JF_WKEY_W - JF_UNITS_W) {1'b0}}, units_e3};
     endcase
   end
 
@@ -382,14 +420,14 @@ module jf_rank (
   );
 
   wire follow_e3 = same_e3 && write_e4;
+  wire [JF_WKEY_W-1:0] back_rank = !follow_e3 ? back_own :
+      qm_head_pre_e4 ? back_after_head : back_after_back;
 
   // ==========================================================================
   // E4 : pick by head_pre, policy state write
   // ==========================================================================
 
   reg valid_e4;
-  reg [JF_WKEY_W-1:0] head_rank_e4;
-  reg [JF_WKEY_W-1:0] back_rank_e4;
   reg [STATE_W-1:0] state_e4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -400,10 +438,12 @@ module jf_rank (
     end
   end
 
+  // The host rank waits for the E4 outcome, so it is picked at these
+  // registers, after the policy muxes
   always @(posedge clk) begin
     queue_e4     <= queue_e3;
-    head_rank_e4 <= head_rank;
-    back_rank_e4 <= !follow_e3 ? back_own : qm_head_pre_e4 ? back_after_head : back_after_back;
+    head_rank_e4 <= host_mode ? host_rank : head_rank;
+    back_rank_e4 <= host_mode ? host_rank : back_rank;
     state_e4     <= follow_e3 ? state_new_e4 : state_e3;
   end
 
@@ -423,5 +463,17 @@ module jf_rank (
   assign state_new_e4 = qm_head_pre_e4 ? state_head_e4 : state_back_e4;
 
   assign write_e4 = valid_e4 && qm_valid_e4 && qm_commit_e4;
+
+  // ==========================================================================
+  // Newest committed wide rank
+  // ==========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_w <= {JF_WKEY_W{1'b0}};
+    end else if (write_e4) begin
+      last_w <= rank_wkey_e4;
+    end
+  end
 
 endmodule

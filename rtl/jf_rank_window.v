@@ -17,6 +17,7 @@ module jf_rank_window (
     enter_wkey,
     base_w,
     high_w,
+    empty_w,
     sp_rb,
     sp_rh,
     base_q,
@@ -47,6 +48,7 @@ module jf_rank_window (
   // Window in force
   output wire [JF_WKEY_W-1:0] base_w;
   output wire [JF_WKEY_W-1:0] high_w;
+  output wire empty_w;
   output wire [8*JF_WROUND_W-1:0] sp_rb;
   output wire [8*JF_WROUND_W-1:0] sp_rh;
 
@@ -96,6 +98,7 @@ module jf_rank_window (
   assign base_w = !global_enter ? base_r :
                   (global_fresh || enter_from_base[JF_KEY_W-1]) ? enter_wkey : base_r;
   assign high_w = !global_enter ? high_r : (global_fresh || enter_raises) ? enter_wkey : high_r;
+  assign empty_w = tree_empty && !global_enter;
 
   // Root unwrap against the base
   wire [JF_KEY_W-1:0] root_delta = root_key - base_r[JF_KEY_W-1:0];
