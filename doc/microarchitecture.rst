@@ -227,6 +227,16 @@ rank_wkey_e4      rank   32   wide rank of the beat in E4, selected by head_pre
 The rank engine forwards its own policy-state writes between beats of one
 queue. ``rank_wkey_e4`` may depend combinationally on ``qm_head_pre_e4``.
 
+Under HOST the host rank is unwrapped in E3 against the global window base in
+force, or against ``last_w`` while ``jf_rank_window`` reports the global window
+empty in force (``empty_w``), as the interface specification, section 6,
+requires. ``last_w`` is a register of the rank engine that takes
+``rank_wkey_e4`` at every E4 commit under any policy and resets to zero. The
+rank committing in E4 is forwarded to the beat in E3 of the same cycle. E3
+unwraps the host rank against the base, ``last_w`` and both E4 rank registers,
+and ``qm_commit_e4`` and ``qm_head_pre_e4`` only pick among the results, at
+the E4 registers and after the policy muxes.
+
 5.2 Queue manager and tracker
 -----------------------------
 

@@ -249,9 +249,12 @@ struct Beat {
   bool head = false;
 };
 
-// Wide rank of a beat at its commit, window values from the cycle before
+// Wide rank of a beat at its commit, window values from the cycle before.
+// Under HOST the reference is the newest committed wide rank instead of the
+// base while the global window was empty in force in that cycle.
 static uint32_t rank_model(int policy, int shift, const Beat &b, const Window &prev,
-                           const QueueState &qs, uint32_t *round_out) {
+                           bool prev_empty, uint32_t last_w, const QueueState &qs,
+                           uint32_t *round_out) {
   switch (policy) {
     case kSp: {
       uint32_t rb = prev.rb[b.cls];
@@ -270,8 +273,10 @@ static uint32_t rank_model(int policy, int shift, const Beat &b, const Window &p
       return static_cast<uint32_t>(b.time >> 6) + b.budget;
     case kSrpt:
       return (b.len + 63) >> 6;
-    default:
-      return prev.base + static_cast<uint32_t>(signed16(b.hrank - prev.base));
+    default: {
+      uint32_t reference = prev_empty ? last_w : prev.base;
+      return reference + static_cast<uint32_t>(signed16(b.hrank - reference));
+    }
   }
 }
 
@@ -334,6 +339,10 @@ struct Stats {
   uint64_t lag_clamps[2] = {};  // [sp]
   uint64_t emptied_class_clamps = 0;
   uint64_t same_key_clamps[2] = {};  // [sp]
+  uint64_t host_last = 0;       // HOST rank against the newest committed rank
+  uint64_t host_forwarded = 0;  // that rank committed in the cycle before
+  uint64_t host_moved = 0;      // and the base would have given another rank
+  uint64_t empty_holds = 0;
   uint64_t resets = 0;
   uint64_t errors = 0;
 };
@@ -384,6 +393,10 @@ class Bench {
   Window win_;         // window registers
   Window force_;       // window in force this cycle
   Window force_prev_;  // window in force in the cycle before
+  bool force_empty_ = true;       // global window empty in force this cycle
+  bool force_empty_prev_ = true;  // and in the cycle before
+  uint32_t last_w_ = 0;           // newest wide rank committed with ACCEPT
+  int empty_hold_ = 0;            // cycles the tree is kept empty
   Observation obs_prev_ = {};
   std::vector<QueueState> queues_;
   std::vector<TreeEntry> tree_;
@@ -413,7 +426,12 @@ void Bench::reset_model() {
   win_ = Window();
   force_ = Window();
   force_prev_ = Window();
+  force_empty_ = true;
+  force_empty_prev_ = true;
+  last_w_ = 0;
+  empty_hold_ = 0;
   obs_prev_ = Observation{};
+  obs_prev_.tree_empty = true;
   queues_.assign(kQueues, QueueState());
   tree_.clear();
   recent_.clear();
@@ -475,7 +493,8 @@ Beat Bench::make_beat() {
   if (chance(50)) {
     // Host ranks at the window edges and across the 16-bit wrap
     static const int32_t kEdges[] = {-32768, -32767, -32766, -1, 0, 1, 32766, 32767};
-    b.hrank = (force_.base + kEdges[rnd(8)] + static_cast<int32_t>(rnd(3)) - 1) & 0xFFFF;
+    uint32_t anchor = chance(50) ? force_.base : last_w_;
+    b.hrank = (anchor + kEdges[rnd(8)] + static_cast<int32_t>(rnd(3)) - 1) & 0xFFFF;
   } else {
     b.hrank = rnd(65536);
   }
@@ -568,8 +587,16 @@ void Bench::drive_tree(bool drain) {
 
   if (chance(2)) target_size_ = 1 + rnd(kTreeCap);
 
+  // Stretches with the tree empty, so that beats meet an empty window in force
+  if (empty && !drain && empty_hold_ == 0 && chance(40)) {
+    empty_hold_ = 1 + rnd(12);
+    stats.empty_holds++;
+  }
+
   op_kind_ = kNone;
-  if (drain) {
+  if (empty_hold_ > 0) {
+    empty_hold_--;
+  } else if (drain) {
     if (have_visible) op_kind_ = kPop;
   } else {
     bool room = static_cast<int>(tree_.size()) < kTreeCap;
@@ -879,13 +906,21 @@ void Bench::step(bool allow_beats, bool drain) {
   if (b4.valid) {
     QueueState &qs = queues_[b4.queue];
     uint32_t round = 0;
-    uint32_t want = rank_model(policy_, shift_, b4, force_prev_, qs, &round);
+    uint32_t want =
+        rank_model(policy_, shift_, b4, force_prev_, force_empty_prev_, last_w_, qs, &round);
     stats.rank_checks++;
     stats.rank_by_policy[policy_]++;
     if (top_->rank_wkey_e4 != want) error("rank_wkey_e4", top_->rank_wkey_e4, want);
     if (policy_ == kWfq && !b4.head && want - force_prev_.base > kSpan &&
         want - force_prev_.base < 0x80000000u) {
       stats.deep_wfq++;
+    }
+    if (policy_ == kHost && force_empty_prev_) {
+      stats.host_last++;
+      if (history_[0].commit) stats.host_forwarded++;
+      uint32_t from_base =
+          force_prev_.base + static_cast<uint32_t>(signed16(b4.hrank - force_prev_.base));
+      if (from_base != want) stats.host_moved++;
     }
     for (int d = 0; d < 4; d++) {
       if (history_[d].commit && history_[d].queue == b4.queue) {
@@ -896,6 +931,7 @@ void Bench::step(bool allow_beats, bool drain) {
     if (b4.commit) {
       if (policy_ == kSp) qs.last_round = round;
       if (policy_ == kWfq) qs.last_finish = want;
+      last_w_ = want;
       recent_.push_back(want);
       if (recent_.size() > 64) recent_.erase(recent_.begin());
     }
@@ -908,7 +944,9 @@ void Bench::step(bool allow_beats, bool drain) {
   window_update(win_, obs_prev_);
   obs_prev_ = obs_;
   force_prev_ = force_;
+  force_empty_prev_ = force_empty_;
   force_ = window_in_force(win_, obs_prev_);
+  force_empty_ = obs_prev_.tree_empty && !obs_prev_.enter;
   if (obs_.take) tree_.erase(tree_.begin() + static_cast<long>(pop_slot_));
   if (obs_.enter) tree_.push_back(op_entry_);
 
@@ -1028,6 +1066,10 @@ int main(int argc, char **argv) {
   std::printf("clamps with an unchanged key global/SP %llu/%llu\n",
               static_cast<unsigned long long>(stats.same_key_clamps[0]),
               static_cast<unsigned long long>(stats.same_key_clamps[1]));
+  std::printf("HOST ranks against the newest committed rank %llu, forwarded %llu, moved %llu\n",
+              static_cast<unsigned long long>(stats.host_last),
+              static_cast<unsigned long long>(stats.host_forwarded),
+              static_cast<unsigned long long>(stats.host_moved));
   std::printf("young skips %llu, same-class replaces %llu, entries into an empty tree %llu\n",
               static_cast<unsigned long long>(stats.young_skips),
               static_cast<unsigned long long>(stats.replace_same_class),
@@ -1059,6 +1101,9 @@ int main(int argc, char **argv) {
       {"SP clamp against a class emptied by the previous pop", stats.emptied_class_clamps},
       {"global clamp that leaves the 16-bit key unchanged", stats.same_key_clamps[0]},
       {"SP clamp that leaves the 13-bit round unchanged", stats.same_key_clamps[1]},
+      {"HOST rank against the newest committed rank", stats.host_last},
+      {"HOST rank against the rank committed in the cycle before", stats.host_forwarded},
+      {"HOST rank that the window base would unwrap otherwise", stats.host_moved},
   };
   for (const auto &c : covers) {
     if (c.count == 0) {

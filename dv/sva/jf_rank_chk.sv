@@ -7,7 +7,13 @@ module jf_rank_chk (
     rst_n,
     regs_policy,
     qm_valid_e4,
+    qm_commit_e4,
+    valid_e3,
     valid_e4,
+    hrank_e3,
+    rank_wkey_e4,
+    last_w,
+    window_empty,
     tree_op_valid,
     tree_op_ready,
     tree_op_kind,
@@ -30,7 +36,13 @@ module jf_rank_chk (
   input logic                     rst_n;
   input logic [  JF_POLICY_W-1:0] regs_policy;
   input logic                     qm_valid_e4;
+  input logic                     qm_commit_e4;
+  input logic                     valid_e3;
   input logic                     valid_e4;
+  input logic [   JF_HRANK_W-1:0] hrank_e3;
+  input logic [    JF_WKEY_W-1:0] rank_wkey_e4;
+  input logic [    JF_WKEY_W-1:0] last_w;
+  input logic                     window_empty;
   input logic                     tree_op_valid;
   input logic                     tree_op_ready;
   input logic [      JF_OP_W-1:0] tree_op_kind;
@@ -177,6 +189,50 @@ module jf_rank_chk (
   a_init_done_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(rank_init_done) || rank_init_done);
 
+  // ==========================================================================
+  // Host rank reference
+  // ==========================================================================
+
+  logic                  commit_e4;
+  logic                  global_empty;
+  logic [ JF_WKEY_W-1:0] newest;
+  logic [ JF_WKEY_W-1:0] host_reference;
+  logic                  host_check;
+  logic [ JF_WKEY_W-1:0] host_reference_e4;
+  logic [JF_HRANK_W-1:0] hrank_e4;
+
+  assign commit_e4      = valid_e4 && qm_valid_e4 && qm_commit_e4;
+  assign global_empty   = tree_empty_past && !(enter_past && !sp_mode_past);
+  assign host_reference = !global_empty ? rank_base_w : commit_e4 ? rank_wkey_e4 : newest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest            <= '0;
+      host_check        <= 1'b0;
+      host_reference_e4 <= '0;
+      hrank_e4          <= '0;
+    end else begin
+      if (commit_e4) newest <= rank_wkey_e4;
+      host_check        <= valid_e3 && (regs_policy == JF_POL_HOST);
+      host_reference_e4 <= host_reference;
+      hrank_e4          <= hrank_e3;
+    end
+  end
+
+  a_window_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) window_empty == global_empty);
+
+  a_last_w_follows_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) last_w == newest);
+
+  // The host rank keeps its low half and lies within 2^15 of its reference,
+  // which fixes the upper half
+  a_host_unwrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !host_check || !valid_e4 || (regs_policy != JF_POL_HOST) ||
+      ((rank_wkey_e4[JF_KEY_W-1:0] == hrank_e4) &&
+       (rank_wkey_e4 - host_reference_e4 + 32'h8000 < 32'h10000)));
+
 endmodule
 
 bind jf_rank jf_rank_chk u_rank_chk (
@@ -184,7 +240,13 @@ bind jf_rank jf_rank_chk u_rank_chk (
     .rst_n           (rst_n),
     .regs_policy     (regs_policy),
     .qm_valid_e4     (qm_valid_e4),
+    .qm_commit_e4    (qm_commit_e4),
+    .valid_e3        (valid_e3),
     .valid_e4        (valid_e4),
+    .hrank_e3        (hrank_e3),
+    .rank_wkey_e4    (rank_wkey_e4),
+    .last_w          (last_w),
+    .window_empty    (window_empty),
     .tree_op_valid   (tree_op_valid),
     .tree_op_ready   (tree_op_ready),
     .tree_op_kind    (tree_op_kind),
