@@ -343,6 +343,7 @@ struct Stats {
   uint64_t host_forwarded = 0;  // that rank committed in the cycle before
   uint64_t host_moved = 0;      // and the base would have given another rank
   uint64_t empty_holds = 0;
+  uint64_t burst_cases = 0;
   uint64_t resets = 0;
   uint64_t errors = 0;
 };
@@ -370,9 +371,10 @@ class Bench {
   }
 
   void reset_model();
-  void do_reset(int cycles);
+  void do_reset(int cycles, bool under_traffic = true);
   void wait_init();
   void step(bool allow_beats, bool drain);
+  void host_burst_case(int lag);
   void drive_beats(bool allow_beats);
   void drive_tree(bool drain);
   void drive_probe();
@@ -397,6 +399,14 @@ class Bench {
   bool force_empty_prev_ = true;  // and in the cycle before
   uint32_t last_w_ = 0;           // newest wide rank committed with ACCEPT
   int empty_hold_ = 0;            // cycles the tree is kept empty
+
+  // Directed stimulus: one beat and one PUSH per cycle, nothing random
+  bool directed_ = false;
+  Beat directed_beat_;
+  bool directed_push_ = false;
+  uint32_t directed_wkey_ = 0;
+  uint32_t directed_ranks_[3] = {};
+  uint32_t directed_clamps_ = 0;
   Observation obs_prev_ = {};
   std::vector<QueueState> queues_;
   std::vector<TreeEntry> tree_;
@@ -449,7 +459,7 @@ void Bench::tick() {
   time_ns_ += 2 + rnd(3);
 }
 
-void Bench::do_reset(int cycles) {
+void Bench::do_reset(int cycles, bool under_traffic) {
   top_->rst_n = 0;
   top_->qm_valid_e0 = 0;
   top_->qm_valid_e4 = 0;
@@ -461,7 +471,7 @@ void Bench::do_reset(int cycles) {
   top_->rst_n = 1;
   top_->eval();
   reset_model();
-  stats.resets++;
+  if (under_traffic) stats.resets++;
 }
 
 // The sweep must visit every queue before rank_init_done rises
@@ -515,7 +525,11 @@ Beat Bench::make_beat() {
 void Bench::drive_beats(bool allow_beats) {
   // Shift the stage array: the beat of E3 last cycle is in E4 now
   for (int s = 4; s > 0; s--) pipe_[s] = pipe_[s - 1];
-  pipe_[0] = (allow_beats && chance(75)) ? make_beat() : Beat();
+  if (directed_) {
+    pipe_[0] = directed_beat_;
+  } else {
+    pipe_[0] = (allow_beats && chance(75)) ? make_beat() : Beat();
+  }
 
   const Beat &b0 = pipe_[0];
   top_->qm_valid_e0 = b0.valid;
@@ -594,7 +608,9 @@ void Bench::drive_tree(bool drain) {
   }
 
   op_kind_ = kNone;
-  if (empty_hold_ > 0) {
+  if (directed_) {
+    op_kind_ = directed_push_ ? kPush : kNone;
+  } else if (empty_hold_ > 0) {
     empty_hold_--;
   } else if (drain) {
     if (have_visible) op_kind_ = kPop;
@@ -614,8 +630,8 @@ void Bench::drive_tree(bool drain) {
       op_kind_ = grow ? kReplace : kPop;
     }
   }
-  bool valid = op_kind_ != kNone || (!drain && chance(10));
-  bool ready = chance(90);
+  bool valid = op_kind_ != kNone || (!drain && !directed_ && chance(10));
+  bool ready = directed_ || chance(90);
   if (op_kind_ == kNone) op_kind_ = rnd(4);  // offered but not taken, or ignored
   bool legal = (op_kind_ == kPush) || ((op_kind_ == kPop || op_kind_ == kReplace) && have_visible);
   op_fire_ = valid && ready && legal && op_kind_ != kNone;
@@ -624,7 +640,7 @@ void Bench::drive_tree(bool drain) {
   bool enters = (op_kind_ == kPush || op_kind_ == kReplace);
   bool takes = (op_kind_ == kPop || op_kind_ == kReplace);
 
-  uint32_t wkey = pick_enter_wkey();
+  uint32_t wkey = directed_ ? directed_wkey_ : pick_enter_wkey();
   op_entry_ = TreeEntry{0, 0, rnd(kQueues), rnd(4), rnd(1u << kIndexBits), cycle_, seq_++};
 
   top_->tree_op_valid = valid;
@@ -644,6 +660,7 @@ void Bench::drive_tree(bool drain) {
   ClampResult want = clamp_window(policy_, wkey, empty, force_);
   if (valid && enters) {
     stats.clamp_checks++;
+    if (directed_ && top_->enter_clamp != kClampNone) directed_clamps_++;
     if (top_->enter_key != want.key) error("clamp key", top_->enter_key, want.key);
     if (top_->enter_raw_key != want.raw) error("clamp raw key", top_->enter_raw_key, want.raw);
     if (top_->enter_clamp != static_cast<uint32_t>(want.outcome)) {
@@ -911,6 +928,7 @@ void Bench::step(bool allow_beats, bool drain) {
     stats.rank_checks++;
     stats.rank_by_policy[policy_]++;
     if (top_->rank_wkey_e4 != want) error("rank_wkey_e4", top_->rank_wkey_e4, want);
+    if (directed_ && b4.queue < 3) directed_ranks_[b4.queue] = top_->rank_wkey_e4;
     if (policy_ == kWfq && !b4.head && want - force_prev_.base > kSpan &&
         want - force_prev_.base < 0x80000000u) {
       stats.deep_wfq++;
@@ -954,10 +972,58 @@ void Bench::step(bool allow_beats, bool drain) {
   check_registers();
 }
 
+// Under HOST from reset, queue 1 opens the empty tree with rank 32,000 and
+// queue 2 follows lag cycles later with rank 33,000. Both must keep their
+// ranks and enter unclamped, whatever the lag.
+void Bench::host_burst_case(int lag) {
+  policy_ = kHost;
+  top_->regs_policy = kHost;
+  do_reset(4, false);
+  wait_init();
+
+  const uint32_t rank_first = 32000;
+  const uint32_t rank_second = 33000;
+  Beat first;
+  first.valid = true;
+  first.queue = 1;
+  first.len = 64;
+  first.hrank = rank_first;
+  first.commit = true;
+  first.head = true;
+  Beat second = first;
+  second.queue = 2;
+  second.hrank = rank_second;
+
+  // Commit in E4 four cycles after E0, PUSH two cycles after the commit
+  directed_ = true;
+  directed_ranks_[1] = directed_ranks_[2] = 0;
+  directed_clamps_ = 0;
+  for (int c = 0; c < lag + 12; c++) {
+    directed_beat_ = (c == 0) ? first : (c == lag) ? second : Beat();
+    directed_push_ = (c == 6) || (c == lag + 6);
+    directed_wkey_ = (c == 6) ? rank_first : rank_second;
+    step(false, false);
+  }
+  directed_ = false;
+  directed_push_ = false;
+  for (int guard = 0; !tree_.empty() && guard < 100; guard++) step(false, true);
+  for (int c = 0; c < 4; c++) step(false, true);
+
+  if (directed_ranks_[1] != rank_first) {
+    error("burst case first rank", directed_ranks_[1], rank_first);
+  }
+  if (directed_ranks_[2] != rank_second) {
+    error("burst case second rank", directed_ranks_[2], rank_second);
+  }
+  if (directed_clamps_ != 0) error("burst case clamps", directed_clamps_, 0);
+  stats.burst_cases++;
+}
+
 bool Bench::run(uint64_t phases) {
   top_->clk = 0;
   top_->regs_policy = kHost;
   top_->regs_wfq_shift = 0;
+  for (int lag = 1; lag <= 4 && stats.errors == 0; lag++) host_burst_case(lag);
   do_reset(4);
   wait_init();
 
@@ -1101,6 +1167,7 @@ int main(int argc, char **argv) {
       {"SP clamp against a class emptied by the previous pop", stats.emptied_class_clamps},
       {"global clamp that leaves the 16-bit key unchanged", stats.same_key_clamps[0]},
       {"SP clamp that leaves the 13-bit round unchanged", stats.same_key_clamps[1]},
+      {"HOST burst into an empty tree, lags 1 to 4", stats.burst_cases == 4 ? 1u : 0u},
       {"HOST rank against the newest committed rank", stats.host_last},
       {"HOST rank against the rank committed in the cycle before", stats.host_forwarded},
       {"HOST rank that the window base would unwrap otherwise", stats.host_moved},
