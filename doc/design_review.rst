@@ -296,3 +296,136 @@ The reviewer noted that a policy change on a drained tree holds by zero
 cycles of margin if the window update took the policy from an earlier stage
 than the POLICY register. The rank engine registers the SP mode with the
 observed op, so each op is taken in under the policy of its own cycle.
+
+10 Review of the HOST unwrap reference
+======================================
+
+Under HOST, a beat committed while the global window is empty in force is
+unwrapped against the first head arrival committed since the window became
+empty in force, or against the newest head arrival when none has committed
+since then, instead of against the base in force. The rank engine selects
+the reference in E3 by the registered empty state and forwards the head
+arrival in E4. The first form of the change, which took the newest committed
+rank of any beat, was reviewed by a reviewer who had no part in it and worked
+from the requirements and the interface specification. Finding 1 led to the
+rule as built, which was reviewed again in the same way (section 11).
+
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  After reset under HOST, with pops held off   serious  While the window is empty in force, the    hu2_host_unwrap_burst
+   by credits, queue 1 commits host ranks                reference is the first head arrival
+   0x0000, 0x6000 and 0xC000 in consecutive              committed since it became empty in force,
+   cycles and queue 2 a head arrival of 0x2000           which opens the window, so a backlogged
+   in the next. Queue 2 is unwrapped against             rank never becomes the reference and the
+   0xC000, a backlogged rank outside the                 beats of a burst are unwrapped in the
+   window, to 0x0001_2000, and is clamped HIGH           frame that ``base_f`` takes when that
+   to key 0x7FFF and counted in CNT_CLAMPS.              entry enters.
+   The only live key is 0x0000, so 0x2000
+   must enter unclamped, as it does one cycle
+   later. Head arrivals alone drift in the
+   same way (0x0000, 0x7000, 0xE000, then
+   0x1000 is clamped HIGH from 0x0001_1000)
+2  The plan forwards the rank of the beat       minor    Only a head arrival committed with ACCEPT  hu3_host_unwrap_refused
+   committing in E4, and a refused beat also             is forwarded or kept as the reference. The
+   commits there. With the tree empty, queue 1           sum for each reference is formed in E3 and
+   accepted at 0x0000, queue 5 (QCAP 0)                  picked at the E4 register, so the E4
+   refused QUEUE_FULL at 0x9000 and queue 2 at           status does not reach the adder.
+   0x7000 in consecutive cycles, a forward
+   without ACCEPT unwraps queue 2 to
+   0xFFFF_7000, which is clamped LOW to key
+   0x8001 and pops ahead of queue 1. Against
+   queue 1, 0x7000 enters unclamped
+3  Queue 1 holds the only entry, key 0x0000,    minor    None in the design. The same lag exists    rv1_window_lag_global
+   and its pop is decided in cycle p. Head               while the tree holds entries, and it
+   arrivals of queue 2 at 0x7FF0 and queue 3             needs a key 2^15 from a minimum popped at
+   at 0x8010 commit in p + 1 and p + 2. The              most three cycles before. The interface
+   window in force during p + 1 still holds              specification, section 6, states that the
+   the popped entry, so queue 3 is unwrapped             base in force during *c* - 1 does not take
+   against base 0 to 0xFFFF_8010. Behind                 in the pops of cycles *c* - 3 to *c* - 1.
+   queue 2 alone it is clamped LOW to key
+   0xFFF1 and pops first, although it lies
+   0x20 above the only live key
+== ============================================ ======== ========================================== ===================================
+
+The reviewer found that the change cures a second head arrival one to three
+cycles behind a first, with ranks that straddle the antipode of a base left by
+an earlier drain. The rule also held for a backlogged beat committed behind a
+head arrival still in the push FIFO, keys across the 16-bit wrap and exactly
+2^15 from the reference, a REPLACE that takes the last entry and inserts a
+waiting head arrival, per-queue register slots between beats, a reset in
+mid-traffic with a beat in the first cycle after it, and a policy change on a
+drained tree. The reference used when a beat opens an empty tree is not
+visible at the ports, because that beat enters unclamped with its host rank
+as key and later ranks are unwrapped relative to it, so the reset value and a
+value left by another policy are both correct. The clamp of the interface
+specification, section 7.3, is unchanged and bounds each entering key
+whatever its reference, so the findings change the order and the clamp count
+but keep all live keys within half the window of the minimum.
+
+11 Second review of the HOST unwrap reference
+=============================================
+
+The rule as built takes the reference of a HOST beat committed while the
+global window is empty in force from the first head arrival committed since
+the window became empty in force, or from the newest head arrival when none
+has. The rank engine keeps both in registers, forwards the head arrival in E4
+and picks by the registered empty state. A reviewer who had no part in the
+rule worked from the requirements and the interface specification, and found
+the faults listed below. In both cases the expected order follows from
+comparing each key modulo 2^16 with the minimum when it enters.
+
+== ============================================ ======== ========================================== ===================================
+#  Failing case                                 Severity Fix                                        Covered by
+== ============================================ ======== ========================================== ===================================
+1  Queue 1 holds the only entry, key 0x0000,    serious  While the window is empty in force during  to be named
+   and its pop, decided in cycle p, uses the             c - 1, ref is the oldest head arrival
+   last credit. Head arrivals of queue 2 at              committed before c that has not entered
+   0x0000, queue 3 at 0x7000 and queue 4 at              the tree before c - 1. The rank engine
+   0xE000 commit in p + 1, p + 3 and p + 4. The          takes it from the push register of the
+   window is empty in force from p + 2, so               tracker, else from the head arrival in E5,
+   queue 2, which opens it in p + 3, is never            else from the one in E4. With none waiting
+   the reference. Queue 3 is unwrapped against           the beat opens the tree itself, so no
+   queue 2 as the newest, and queue 4 against            newest register is needed.
+   queue 3 as the first, to 0x0000_E000, which
+   is clamped HIGH to key 0x7FFF and pops last.
+   It lies 0x2000 below the minimum 0x0000, and
+   committed in p + 5 it is unwrapped to
+   0xFFFF_E000, clamped LOW to key 0xF001 and
+   pops first. Two head arrivals committed in p
+   and p + 1 fail in the same way, the second
+   as the newest
+2  Queue 1 holds the only entry, key 0x0000,    serious  Same fix as finding 1, because the E5 head to be named
+   for its only descriptor, and its pop,                 arrival waits in the push register when
+   decided in cycle p, uses the last credit.             the window is empty in force. A newest
+   Its next beat, at 0x7000, commits in p, so            register kept instead must also take the
+   it becomes a head arrival in E5 and opens             head arrivals of E5, and the E4 beat,
+   the tree in p + 2. A head arrival of queue 2          which is newer, wins when both write in
+   at 0xE000 committing in p + 3 must be                 one cycle.
+   unwrapped against it to 0x0000_E000 and
+   enter unclamped behind it. The rank engine
+   learns of head arrivals only from
+   qm_head_pre_e4 and qm_commit_e4
+   (Jarafuel-PIFO microarchitecture, section
+   5.1), and head_pre is false for the E5 head
+   arrival. The newest register keeps 0x0000,
+   so queue 2 is unwrapped to 0xFFFF_E000,
+   clamped LOW to key 0xF001 and pops first
+== ============================================ ======== ========================================== ===================================
+
+The rule held for the original case, in which queue 0 drains and head
+arrivals at 32,000 and 33,000 commit one, two, three or four cycles apart. In
+each spacing 33,000 is unwrapped against 32,000, enters unclamped and pops
+second. It also held for the first two cases of section 10, for a head
+arrival that opens the tree and is popped before a second one enters, for a
+burst of head arrivals with backlogged beats of their queues between them, for
+keys across the 16-bit wrap (0x0010 behind 0xFFF0) and for a key exactly
+2^15 from the reference (0x8000 behind 0x0000, clamped LOW to key 0x8001 and
+popped first, as with a window in force). A REPLACE that inserts a waiting
+head arrival as the last entry leaves never empties the window in force, so
+the base is the reference throughout. After a reset in mid-traffic the
+reference is 0, and a beat in the first cycle after the sweep opens the tree
+with its host rank as key. After a drain and a policy change the reference is
+a rank of the old policy, which the opening beat does not show. The third case
+of section 10 still fails as recorded there, because the window in force
+during p + 1 still holds the popped entry and the rule does not apply.
