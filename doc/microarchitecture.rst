@@ -228,14 +228,29 @@ The rank engine forwards its own policy-state writes between beats of one
 queue. ``rank_wkey_e4`` may depend combinationally on ``qm_head_pre_e4``.
 
 Under HOST the host rank is unwrapped in E3 against the global window base in
-force, or against ``last_w`` while ``jf_rank_window`` reports the global window
-empty in force (``empty_w``), as the interface specification, section 6,
-requires. ``last_w`` is a register of the rank engine that takes
-``rank_wkey_e4`` at every E4 commit under any policy and resets to zero. The
-rank committing in E4 is forwarded to the beat in E3 of the same cycle. E3
-unwraps the host rank against the base, ``last_w`` and both E4 rank registers,
-and ``qm_commit_e4`` and ``qm_head_pre_e4`` only pick among the results, at
-the E4 registers and after the policy muxes.
+force. While ``jf_rank_window`` reports the global window empty in force
+(``empty_w``), it is unwrapped against the oldest head arrival that has not
+entered the tree, as the interface specification, section 6, requires. In
+cycle *t* that head arrival is taken from the first of the following that
+holds one:
+
+* the head register of the push FIFO (``aft_push_head_valid``), which holds
+  the oldest head arrival committed in *t* - 2 or earlier and not yet issued,
+  and is reloaded at the end of the cycle of its PUSH or REPLACE;
+* ``arrival_valid_e5``, a register of the rank engine set by a commit with
+  ``qm_head_pre_e4`` in *t* - 1, whose rank ``arrival_wkey_e5`` takes
+  ``head_rank_e4``;
+* the beat committing in E4 with ``qm_head_pre_e4``, forwarded.
+
+With none of them the base is used. A beat that becomes a head arrival only in
+E5, because it met the pop of the last descriptor of its queue in its commit
+cycle, is not taken into ``arrival_valid_e5``. That pop took an entry that
+was in the tree in the cycle before, so the window is not empty in force in
+the commit cycle or the cycle after it, and from then on the beat waits in
+the push FIFO. E3 unwraps the host rank against the base, the push FIFO head,
+``arrival_wkey_e5`` and ``head_rank_e4``, and the selects are formed from
+registers, except that ``qm_commit_e4`` and ``qm_head_pre_e4`` pick the
+forwarded sum last, at the E4 registers and after the policy muxes.
 
 5.2 Queue manager and tracker
 -----------------------------
@@ -432,6 +447,8 @@ tree_count          tree   16   entries in the tree
 tree_empty          tree   1    no entry
 aft_enter_wkey      aft    32   register, clamped wide rank of the entry of the
                                 previous cycle
+aft_push_head_valid aft    1    register, a head arrival waits in the push FIFO
+aft_push_head_wkey  aft    32   register, its unclamped wide rank (PUSH_WKEY field)
 rank_base_w         rank   32   global window in force (base_f, high_f)
 rank_high_w         rank   32
 rank_sp_rb          rank   232  class windows in force, eight 29-bit values,

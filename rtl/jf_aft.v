@@ -15,6 +15,8 @@ module jf_aft (
     aft_push_afull,
     aft_push_wr_count,
     aft_push_rd_count,
+    aft_push_head_valid,
+    aft_push_head_wkey,
     aft_la_valid,
     aft_la_index,
     qm_la_payload,
@@ -93,6 +95,8 @@ module jf_aft (
   output wire                            aft_push_afull;
   output wire [7:0]                      aft_push_wr_count;
   output wire [7:0]                      aft_push_rd_count;
+  output wire                            aft_push_head_valid;
+  output wire [JF_WKEY_W-1:0]            aft_push_head_wkey;
 
   // Look-ahead reads
   output wire                            aft_la_valid;
@@ -272,6 +276,10 @@ module jf_aft (
   assign aft_push_afull    = push_afull_q;
   assign aft_push_wr_count = push_wr_count_q;
   assign aft_push_rd_count = push_rd_count_q;
+
+  // Waiting head arrival for the rank engine, straight from the head register
+  assign aft_push_head_valid = push_head_valid_q;
+  assign aft_push_head_wkey  = push_wkey;
 
   // ==========================================================================
   // Issue and look-ahead

@@ -170,6 +170,8 @@ module jf_pifo_top (
   wire                      aft_push_afull;
   wire [               7:0] aft_push_wr_count;
   wire [               7:0] aft_push_rd_count;
+  wire                      aft_push_head_valid;
+  wire [     JF_WKEY_W-1:0] aft_push_head_wkey;
   wire                      aft_la_valid;
   wire [    JF_INDEX_W-1:0] aft_la_index;
   wire [   JF_DEQREP_W-1:0] aft_rep_data;
@@ -339,41 +341,43 @@ module jf_pifo_top (
   // ==========================================================================
 
   jf_rank u_rank (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .regs_policy     (regs_policy),
-      .regs_wfq_shift  (regs_wfq_shift),
-      .qm_valid_e0     (qm_valid_e0),
-      .qm_queue_e0     (qm_queue_e0),
-      .qm_len_e0       (qm_len_e0),
-      .qm_hrank_e0     (qm_hrank_e0),
-      .qm_tick_e0      (qm_time_e0[JF_TICK_LSB+:JF_WKEY_W]),
-      .qm_class_e2     (qm_class_e2),
-      .qm_cost_e2      (qm_cost_e2),
-      .qm_budget_e2    (qm_budget_e2),
-      .qm_valid_e4     (qm_valid_e4),
-      .qm_commit_e4    (qm_commit_e4),
-      .qm_head_pre_e4  (qm_head_pre_e4),
-      .rank_wkey_e4    (rank_wkey_e4),
-      .tree_op_valid   (tree_op_valid),
-      .tree_op_ready   (tree_op_ready),
-      .tree_op_kind    (tree_op_kind),
-      .tree_pop_entry  (tree_pop_entry),
-      .tree_first_valid(tree_first_valid),
-      .tree_first_entry(tree_first_entry),
-      .tree_first_young(tree_first_young),
-      .tree_empty      (tree_empty),
-      .aft_enter_wkey  (aft_enter_wkey),
-      .rank_base_w     (rank_base_w),
-      .rank_high_w     (rank_high_w),
-      .rank_sp_rb      (rank_sp_rb),
-      .rank_sp_rh      (rank_sp_rh),
-      .rank_base_q     (rank_base_q),
-      .rank_high_q     (rank_high_q),
-      .rank_sp_rb_q    (rank_sp_rb_q),
-      .rank_sp_rh_q    (rank_sp_rh_q),
-      .rank_sp_empty_q (rank_sp_empty_q),
-      .rank_init_done  (rank_init_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_policy        (regs_policy),
+      .regs_wfq_shift     (regs_wfq_shift),
+      .qm_valid_e0        (qm_valid_e0),
+      .qm_queue_e0        (qm_queue_e0),
+      .qm_len_e0          (qm_len_e0),
+      .qm_hrank_e0        (qm_hrank_e0),
+      .qm_tick_e0         (qm_time_e0[JF_TICK_LSB+:JF_WKEY_W]),
+      .qm_class_e2        (qm_class_e2),
+      .qm_cost_e2         (qm_cost_e2),
+      .qm_budget_e2       (qm_budget_e2),
+      .qm_valid_e4        (qm_valid_e4),
+      .qm_commit_e4       (qm_commit_e4),
+      .qm_head_pre_e4     (qm_head_pre_e4),
+      .rank_wkey_e4       (rank_wkey_e4),
+      .tree_op_valid      (tree_op_valid),
+      .tree_op_ready      (tree_op_ready),
+      .tree_op_kind       (tree_op_kind),
+      .tree_pop_entry     (tree_pop_entry),
+      .tree_first_valid   (tree_first_valid),
+      .tree_first_entry   (tree_first_entry),
+      .tree_first_young   (tree_first_young),
+      .tree_empty         (tree_empty),
+      .aft_enter_wkey     (aft_enter_wkey),
+      .aft_push_head_valid(aft_push_head_valid),
+      .aft_push_head_wkey (aft_push_head_wkey),
+      .rank_base_w        (rank_base_w),
+      .rank_high_w        (rank_high_w),
+      .rank_sp_rb         (rank_sp_rb),
+      .rank_sp_rh         (rank_sp_rh),
+      .rank_base_q        (rank_base_q),
+      .rank_high_q        (rank_high_q),
+      .rank_sp_rb_q       (rank_sp_rb_q),
+      .rank_sp_rh_q       (rank_sp_rh_q),
+      .rank_sp_empty_q    (rank_sp_empty_q),
+      .rank_init_done     (rank_init_done)
   );
 
   // ==========================================================================
@@ -393,6 +397,8 @@ module jf_pifo_top (
       .aft_push_afull      (aft_push_afull),
       .aft_push_wr_count   (aft_push_wr_count),
       .aft_push_rd_count   (aft_push_rd_count),
+      .aft_push_head_valid (aft_push_head_valid),
+      .aft_push_head_wkey  (aft_push_head_wkey),
       .aft_la_valid        (aft_la_valid),
       .aft_la_index        (aft_la_index),
       .qm_la_payload       (qm_la_payload),

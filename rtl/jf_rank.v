@@ -28,6 +28,8 @@ module jf_rank (
     tree_first_young,
     tree_empty,
     aft_enter_wkey,
+    aft_push_head_valid,
+    aft_push_head_wkey,
     rank_base_w,
     rank_high_w,
     rank_sp_rb,
@@ -73,6 +75,10 @@ module jf_rank (
   input  wire                            tree_first_young;
   input  wire                            tree_empty;
   input  wire [JF_WKEY_W-1:0]            aft_enter_wkey;
+
+  // Oldest head arrival waiting in the push FIFO
+  input  wire                            aft_push_head_valid;
+  input  wire [JF_WKEY_W-1:0]            aft_push_head_wkey;
 
   // Window in force
   output wire [JF_WKEY_W-1:0]            rank_base_w;
@@ -195,7 +201,8 @@ module jf_rank (
   assign rank_init_done = init_done;
 
   wire                   write_e4;
-  reg  [  JF_WKEY_W-1:0] last_w;
+  reg                    arrival_valid_e5;
+  reg  [  JF_WKEY_W-1:0] arrival_wkey_e5;
   reg  [JF_QUEUE_AW-1:0] queue_e4;
   reg  [  JF_WKEY_W-1:0] head_rank_e4;
   reg  [  JF_WKEY_W-1:0] back_rank_e4;
@@ -341,19 +348,22 @@ module jf_rank (
                                       host_carry ? base_upper + 1'b1 : base_upper - 1'b1;
   wire [JF_WKEY_W-1:0] host_from_base = {host_upper, hrank_e3};
 
-  // Host rank unwrapped against the newest committed ranks
-  wire [JF_WKEY_W-1:0] host_from_last = unwrap_host(hrank_e3, last_w);
+  // Host rank unwrapped against the head arrivals not yet in the tree
+  wire [JF_WKEY_W-1:0] host_from_push = unwrap_host(hrank_e3, aft_push_head_wkey);
+  wire [JF_WKEY_W-1:0] host_from_arrival = unwrap_host(hrank_e3, arrival_wkey_e5);
   wire [JF_WKEY_W-1:0] host_from_head = unwrap_host(hrank_e3, head_rank_e4);
-  wire [JF_WKEY_W-1:0] host_from_back = unwrap_host(hrank_e3, back_rank_e4);
 
-  // A head arrival that opened an empty tree reaches the window a few cycles
-  // late, so while the window is empty in force the host rank is unwrapped
-  // against the newest committed rank instead. That includes the E4 beat
-  // committing now, whose outcome arrives late, so it is picked last.
-  wire host_forward = window_empty && write_e4;
-  wire [JF_WKEY_W-1:0] host_from_held = window_empty ? host_from_last : host_from_base;
-  wire [JF_WKEY_W-1:0] host_from_e4 = qm_head_pre_e4 ? host_from_head : host_from_back;
-  wire [JF_WKEY_W-1:0] host_rank = host_forward ? host_from_e4 : host_from_held;
+  // While the window is empty in force, the oldest head arrival that has not
+  // entered the tree is the one that will open the window, so the host rank
+  // is unwrapped in its frame. Oldest first, it waits in the push FIFO, was
+  // committed in the cycle before (E5), or commits in E4 now. The E4 outcome
+  // arrives late, so it only picks between finished sums.
+  wire host_waiting = aft_push_head_valid || arrival_valid_e5;
+  wire host_forward = window_empty && !host_waiting && write_e4 && qm_head_pre_e4;
+  wire [JF_WKEY_W-1:0] host_from_waiting = aft_push_head_valid ? host_from_push : host_from_arrival;
+  wire [JF_WKEY_W-1:0] host_from_held =
+      (window_empty && host_waiting) ? host_from_waiting : host_from_base;
+  wire [JF_WKEY_W-1:0] host_rank = host_forward ? host_from_head : host_from_held;
 
   wire [JF_WROUND_W-1:0] class_base = rank_sp_rb[class_e3*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WKEY_W-1:0] wfq_start = rank_base_w + {{(JF_WKEY_W - PRODUCT_W) {1'b0}}, offset_e3};
@@ -465,15 +475,22 @@ module jf_rank (
   assign write_e4 = valid_e4 && qm_valid_e4 && qm_commit_e4;
 
   // ==========================================================================
-  // Newest committed wide rank
+  // E5 : head arrival on its way to the push FIFO
   // ==========================================================================
 
+  // Only beats with head_pre are taken. A beat that becomes a head arrival in
+  // E5 met a pop in its commit cycle, so the window is not empty in force
+  // again before that beat waits in the push FIFO.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_w <= {JF_WKEY_W{1'b0}};
-    end else if (write_e4) begin
-      last_w <= rank_wkey_e4;
+      arrival_valid_e5 <= 1'b0;
+    end else begin
+      arrival_valid_e5 <= write_e4 && qm_head_pre_e4;
     end
+  end
+
+  always @(posedge clk) begin
+    arrival_wkey_e5 <= head_rank_e4;
   end
 
 endmodule

@@ -28,6 +28,8 @@ module jf_rank_tb (
     tree_first_entry,
     tree_first_young,
     tree_empty,
+    push_head_valid,
+    push_head_wkey,
     enter_key,
     enter_raw_key,
     enter_clamp,
@@ -81,7 +83,8 @@ module jf_rank_tb (
   input  logic                        qm_head_pre_e4;
   output logic [       JF_WKEY_W-1:0] rank_wkey_e4;
 
-  // Tree operations, with the entering rank clamped as in the tracker
+  // Tree operations, with the entering rank clamped as in the tracker, and
+  // the head register of the push FIFO
   input  logic                        tree_op_valid;
   input  logic                        tree_op_ready;
   input  logic [         JF_OP_W-1:0] tree_op_kind;
@@ -91,6 +94,8 @@ module jf_rank_tb (
   input  logic [      JF_ENTRY_W-1:0] tree_first_entry;
   input  logic                        tree_first_young;
   input  logic                        tree_empty;
+  input  logic                        push_head_valid;
+  input  logic [       JF_WKEY_W-1:0] push_head_wkey;
   output logic [        JF_KEY_W-1:0] enter_key;
   output logic [        JF_KEY_W-1:0] enter_raw_key;
   output logic [      JF_CLAMP_W-1:0] enter_clamp;
@@ -166,41 +171,43 @@ module jf_rank_tb (
   );
 
   jf_rank u_rank (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .regs_policy     (regs_policy),
-      .regs_wfq_shift  (regs_wfq_shift),
-      .qm_valid_e0     (qm_valid_e0),
-      .qm_queue_e0     (qm_queue_e0),
-      .qm_len_e0       (qm_len_e0),
-      .qm_hrank_e0     (qm_hrank_e0),
-      .qm_tick_e0      (qm_time_e0[JF_TICK_LSB+:JF_WKEY_W]),
-      .qm_class_e2     (qm_class_e2),
-      .qm_cost_e2      (qm_cost_e2),
-      .qm_budget_e2    (qm_budget_e2),
-      .qm_valid_e4     (qm_valid_e4),
-      .qm_commit_e4    (qm_commit_e4),
-      .qm_head_pre_e4  (qm_head_pre_e4),
-      .rank_wkey_e4    (rank_wkey_e4),
-      .tree_op_valid   (tree_op_valid),
-      .tree_op_ready   (tree_op_ready),
-      .tree_op_kind    (tree_op_kind),
-      .tree_pop_entry  (tree_pop_entry),
-      .tree_first_valid(tree_first_valid),
-      .tree_first_entry(tree_first_entry),
-      .tree_first_young(tree_first_young),
-      .tree_empty      (tree_empty),
-      .aft_enter_wkey  (enter_wkey_q),
-      .rank_base_w     (rank_base_w),
-      .rank_high_w     (rank_high_w),
-      .rank_sp_rb      (rank_sp_rb),
-      .rank_sp_rh      (rank_sp_rh),
-      .rank_base_q     (rank_base_q),
-      .rank_high_q     (rank_high_q),
-      .rank_sp_rb_q    (rank_sp_rb_q),
-      .rank_sp_rh_q    (rank_sp_rh_q),
-      .rank_sp_empty_q (rank_sp_empty_q),
-      .rank_init_done  (rank_init_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_policy        (regs_policy),
+      .regs_wfq_shift     (regs_wfq_shift),
+      .qm_valid_e0        (qm_valid_e0),
+      .qm_queue_e0        (qm_queue_e0),
+      .qm_len_e0          (qm_len_e0),
+      .qm_hrank_e0        (qm_hrank_e0),
+      .qm_tick_e0         (qm_time_e0[JF_TICK_LSB+:JF_WKEY_W]),
+      .qm_class_e2        (qm_class_e2),
+      .qm_cost_e2         (qm_cost_e2),
+      .qm_budget_e2       (qm_budget_e2),
+      .qm_valid_e4        (qm_valid_e4),
+      .qm_commit_e4       (qm_commit_e4),
+      .qm_head_pre_e4     (qm_head_pre_e4),
+      .rank_wkey_e4       (rank_wkey_e4),
+      .tree_op_valid      (tree_op_valid),
+      .tree_op_ready      (tree_op_ready),
+      .tree_op_kind       (tree_op_kind),
+      .tree_pop_entry     (tree_pop_entry),
+      .tree_first_valid   (tree_first_valid),
+      .tree_first_entry   (tree_first_entry),
+      .tree_first_young   (tree_first_young),
+      .tree_empty         (tree_empty),
+      .aft_enter_wkey     (enter_wkey_q),
+      .aft_push_head_valid(push_head_valid),
+      .aft_push_head_wkey (push_head_wkey),
+      .rank_base_w        (rank_base_w),
+      .rank_high_w        (rank_high_w),
+      .rank_sp_rb         (rank_sp_rb),
+      .rank_sp_rh         (rank_sp_rh),
+      .rank_base_q        (rank_base_q),
+      .rank_high_q        (rank_high_q),
+      .rank_sp_rb_q       (rank_sp_rb_q),
+      .rank_sp_rh_q       (rank_sp_rh_q),
+      .rank_sp_empty_q    (rank_sp_empty_q),
+      .rank_init_done     (rank_init_done)
   );
 
   // ==========================================================================

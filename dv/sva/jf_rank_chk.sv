@@ -6,14 +6,16 @@ module jf_rank_chk (
     clk,
     rst_n,
     regs_policy,
+    qm_valid_e0,
+    qm_hrank_e0,
     qm_valid_e4,
     qm_commit_e4,
-    valid_e3,
+    qm_head_pre_e4,
     valid_e4,
-    hrank_e3,
     rank_wkey_e4,
-    last_w,
     window_empty,
+    aft_push_head_valid,
+    aft_push_head_wkey,
     tree_op_valid,
     tree_op_ready,
     tree_op_kind,
@@ -35,14 +37,16 @@ module jf_rank_chk (
   input logic                     clk;
   input logic                     rst_n;
   input logic [  JF_POLICY_W-1:0] regs_policy;
+  input logic                     qm_valid_e0;
+  input logic [   JF_HRANK_W-1:0] qm_hrank_e0;
   input logic                     qm_valid_e4;
   input logic                     qm_commit_e4;
-  input logic                     valid_e3;
+  input logic                     qm_head_pre_e4;
   input logic                     valid_e4;
-  input logic [   JF_HRANK_W-1:0] hrank_e3;
   input logic [    JF_WKEY_W-1:0] rank_wkey_e4;
-  input logic [    JF_WKEY_W-1:0] last_w;
   input logic                     window_empty;
+  input logic                     aft_push_head_valid;
+  input logic [    JF_WKEY_W-1:0] aft_push_head_wkey;
   input logic                     tree_op_valid;
   input logic                     tree_op_ready;
   input logic [      JF_OP_W-1:0] tree_op_kind;
@@ -193,71 +197,92 @@ module jf_rank_chk (
   // Host rank reference
   // ==========================================================================
 
+  // While the global window is empty in force, the reference is the oldest
+  // head arrival not yet in the tree: the push FIFO head, else the one
+  // committed in the cycle before, else the one committing now. The host
+  // rank is carried from E0, so nothing inside the engine is trusted.
+  logic                  host_mode;
   logic                  commit_e4;
+  logic                  arrival_e4;
   logic                  global_empty;
-  logic [ JF_WKEY_W-1:0] newest;
+  logic                  arrival_valid;
+  logic [ JF_WKEY_W-1:0] arrival_wkey;
   logic [ JF_WKEY_W-1:0] host_reference;
+  logic [           3:0] host_valid;
+  logic [JF_HRANK_W-1:0] host_hrank     [0:3];
   logic                  host_check;
   logic [ JF_WKEY_W-1:0] host_reference_e4;
-  logic [JF_HRANK_W-1:0] hrank_e4;
 
-  assign commit_e4      = valid_e4 && qm_valid_e4 && qm_commit_e4;
-  assign global_empty   = tree_empty_past && !(enter_past && !sp_mode_past);
-  assign host_reference = !global_empty ? rank_base_w : commit_e4 ? rank_wkey_e4 : newest;
+  assign host_mode    = (regs_policy == JF_POL_HOST);
+  assign commit_e4    = qm_valid_e4 && qm_commit_e4;
+  assign arrival_e4   = commit_e4 && qm_head_pre_e4;
+  assign global_empty = tree_empty_past && !(enter_past && !sp_mode_past);
+
+  always_comb begin
+    if (!global_empty) host_reference = rank_base_w;
+    else if (aft_push_head_valid) host_reference = aft_push_head_wkey;
+    else if (arrival_valid) host_reference = arrival_wkey;
+    else if (arrival_e4) host_reference = rank_wkey_e4;
+    else host_reference = rank_base_w;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      newest            <= '0;
+      arrival_valid     <= 1'b0;
+      arrival_wkey      <= '0;
+      host_valid        <= '0;
       host_check        <= 1'b0;
       host_reference_e4 <= '0;
-      hrank_e4          <= '0;
+      for (int s = 0; s < 4; s++) host_hrank[s] <= '0;
     end else begin
-      if (commit_e4) newest <= rank_wkey_e4;
-      host_check        <= valid_e3 && (regs_policy == JF_POL_HOST);
+      arrival_valid     <= arrival_e4;
+      arrival_wkey      <= rank_wkey_e4;
+      host_valid        <= {host_valid[2:0], qm_valid_e0};
+      host_hrank[0]     <= qm_hrank_e0;
+      for (int s = 1; s < 4; s++) host_hrank[s] <= host_hrank[s-1];
+      host_check        <= host_valid[2] && host_mode;
       host_reference_e4 <= host_reference;
-      hrank_e4          <= hrank_e3;
     end
   end
 
   a_window_empty :
   assert property (@(posedge clk) disable iff (!rst_n) window_empty == global_empty);
 
-  a_last_w_follows_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) last_w == newest);
-
   // The host rank keeps its low half and lies within 2^15 of its reference,
   // which fixes the upper half
   a_host_unwrap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !host_check || !valid_e4 || (regs_policy != JF_POL_HOST) ||
-      ((rank_wkey_e4[JF_KEY_W-1:0] == hrank_e4) &&
+      !host_check || !host_mode ||
+      ((rank_wkey_e4[JF_KEY_W-1:0] == host_hrank[3]) &&
        (rank_wkey_e4 - host_reference_e4 + 32'h8000 < 32'h10000)));
 
 endmodule
 
 bind jf_rank jf_rank_chk u_rank_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .regs_policy     (regs_policy),
-    .qm_valid_e4     (qm_valid_e4),
-    .qm_commit_e4    (qm_commit_e4),
-    .valid_e3        (valid_e3),
-    .valid_e4        (valid_e4),
-    .hrank_e3        (hrank_e3),
-    .rank_wkey_e4    (rank_wkey_e4),
-    .last_w          (last_w),
-    .window_empty    (window_empty),
-    .tree_op_valid   (tree_op_valid),
-    .tree_op_ready   (tree_op_ready),
-    .tree_op_kind    (tree_op_kind),
-    .tree_pop_entry  (tree_pop_entry),
-    .tree_first_valid(tree_first_valid),
-    .tree_empty      (tree_empty),
-    .aft_enter_wkey  (aft_enter_wkey),
-    .rank_base_w     (rank_base_w),
-    .rank_high_w     (rank_high_w),
-    .rank_sp_rb      (rank_sp_rb),
-    .rank_sp_rh      (rank_sp_rh),
-    .rank_sp_empty_q (rank_sp_empty_q),
-    .rank_init_done  (rank_init_done)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .regs_policy        (regs_policy),
+    .qm_valid_e0        (qm_valid_e0),
+    .qm_hrank_e0        (qm_hrank_e0),
+    .qm_valid_e4        (qm_valid_e4),
+    .qm_commit_e4       (qm_commit_e4),
+    .qm_head_pre_e4     (qm_head_pre_e4),
+    .valid_e4           (valid_e4),
+    .rank_wkey_e4       (rank_wkey_e4),
+    .window_empty       (window_empty),
+    .aft_push_head_valid(aft_push_head_valid),
+    .aft_push_head_wkey (aft_push_head_wkey),
+    .tree_op_valid      (tree_op_valid),
+    .tree_op_ready      (tree_op_ready),
+    .tree_op_kind       (tree_op_kind),
+    .tree_pop_entry     (tree_pop_entry),
+    .tree_first_valid   (tree_first_valid),
+    .tree_empty         (tree_empty),
+    .aft_enter_wkey     (aft_enter_wkey),
+    .rank_base_w        (rank_base_w),
+    .rank_high_w        (rank_high_w),
+    .rank_sp_rb         (rank_sp_rb),
+    .rank_sp_rh         (rank_sp_rh),
+    .rank_sp_empty_q    (rank_sp_empty_q),
+    .rank_init_done     (rank_init_done)
 );
