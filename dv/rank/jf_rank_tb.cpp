@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <memory>
 #include <random>
 #include <string>
@@ -247,14 +248,25 @@ struct Beat {
   uint32_t budget = 0;
   bool commit = false;
   bool head = false;
+  bool fixup = false;  // directed: becomes a head arrival if a pop meets its commit
+  int tag = -1;        // directed: index of the beat in its case
 };
 
+// Head arrival, from its commit until the cycle after it enters the tree
+struct Arrival {
+  uint64_t commit;
+  uint32_t wide;
+  uint64_t entered;
+  bool fixup;
+  int tag;
+};
+
+static const uint64_t kNotEntered = ~0ull;
+
 // Wide rank of a beat at its commit, window values from the cycle before.
-// Under HOST the reference is the newest committed wide rank instead of the
-// base while the global window was empty in force in that cycle.
+// host_ref is the HOST reference of the interface specification, section 6.
 static uint32_t rank_model(int policy, int shift, const Beat &b, const Window &prev,
-                           bool prev_empty, uint32_t last_w, const QueueState &qs,
-                           uint32_t *round_out) {
+                           uint32_t host_ref, const QueueState &qs, uint32_t *round_out) {
   switch (policy) {
     case kSp: {
       uint32_t rb = prev.rb[b.cls];
@@ -273,10 +285,8 @@ static uint32_t rank_model(int policy, int shift, const Beat &b, const Window &p
       return static_cast<uint32_t>(b.time >> 6) + b.budget;
     case kSrpt:
       return (b.len + 63) >> 6;
-    default: {
-      uint32_t reference = prev_empty ? last_w : prev.base;
-      return reference + static_cast<uint32_t>(signed16(b.hrank - reference));
-    }
+    default:
+      return host_ref + static_cast<uint32_t>(signed16(b.hrank - host_ref));
   }
 }
 
@@ -339,11 +349,13 @@ struct Stats {
   uint64_t lag_clamps[2] = {};  // [sp]
   uint64_t emptied_class_clamps = 0;
   uint64_t same_key_clamps[2] = {};  // [sp]
-  uint64_t host_last = 0;       // HOST rank against the newest committed rank
-  uint64_t host_forwarded = 0;  // that rank committed in the cycle before
-  uint64_t host_moved = 0;      // and the base would have given another rank
+  uint64_t host_empty = 0;      // HOST ranks with the window empty in force
+  uint64_t host_from[4] = {};   // reference: push FIFO head, E5, E4, base
+  uint64_t host_moved = 0;      // the base would have given another rank
+  uint64_t host_from_fixup = 0; // reference became a head arrival in E5
+  uint64_t fixups = 0;
   uint64_t empty_holds = 0;
-  uint64_t burst_cases = 0;
+  uint64_t directed_cases = 0;
   uint64_t resets = 0;
   uint64_t errors = 0;
 };
@@ -374,7 +386,13 @@ class Bench {
   void do_reset(int cycles, bool under_traffic = true);
   void wait_init();
   void step(bool allow_beats, bool drain);
+  void directed_case(const char *name, const std::vector<Beat> &beats,
+                     const std::vector<int> &commits, const std::vector<int> &pops, int cycles);
   void host_burst_case(int lag);
+  void review_unopened_case();
+  void review_fixup_case();
+  uint32_t host_reference(bool *found, int *source, bool *fixup);
+  Arrival *push_head();
   void drive_beats(bool allow_beats);
   void drive_tree(bool drain);
   void drive_probe();
@@ -397,15 +415,20 @@ class Bench {
   Window force_prev_;  // window in force in the cycle before
   bool force_empty_ = true;       // global window empty in force this cycle
   bool force_empty_prev_ = true;  // and in the cycle before
-  uint32_t last_w_ = 0;           // newest wide rank committed with ACCEPT
   int empty_hold_ = 0;            // cycles the tree is kept empty
 
-  // Directed stimulus: one beat and one PUSH per cycle, nothing random
+  // Push FIFO of the tracker: head arrivals in commit order, kept until the
+  // cycle after they enter the tree
+  std::deque<Arrival> arrivals_;
+  bool take_head_ = false;
+
+  // Directed stimulus: scripted beats and pops, a PUSH whenever a head
+  // arrival waits, nothing random
   bool directed_ = false;
   Beat directed_beat_;
-  bool directed_push_ = false;
-  uint32_t directed_wkey_ = 0;
-  uint32_t directed_ranks_[3] = {};
+  bool directed_pop_ = false;
+  uint32_t directed_ranks_[8] = {};
+  uint32_t directed_keys_[8] = {};
   uint32_t directed_clamps_ = 0;
   Observation obs_prev_ = {};
   std::vector<QueueState> queues_;
@@ -438,8 +461,8 @@ void Bench::reset_model() {
   force_prev_ = Window();
   force_empty_ = true;
   force_empty_prev_ = true;
-  last_w_ = 0;
   empty_hold_ = 0;
+  arrivals_.clear();
   obs_prev_ = Observation{};
   obs_prev_.tree_empty = true;
   queues_.assign(kQueues, QueueState());
@@ -503,7 +526,8 @@ Beat Bench::make_beat() {
   if (chance(50)) {
     // Host ranks at the window edges and across the 16-bit wrap
     static const int32_t kEdges[] = {-32768, -32767, -32766, -1, 0, 1, 32766, 32767};
-    uint32_t anchor = chance(50) ? force_.base : last_w_;
+    uint32_t anchor = force_.base;
+    if (!arrivals_.empty() && chance(50)) anchor = arrivals_[rnd(arrivals_.size())].wide;
     b.hrank = (anchor + kEdges[rnd(8)] + static_cast<int32_t>(rnd(3)) - 1) & 0xFFFF;
   } else {
     b.hrank = rnd(65536);
@@ -583,6 +607,36 @@ uint32_t Bench::pick_enter_wkey() {
   return force_.base + static_cast<uint32_t>(static_cast<int32_t>(rnd(110000)) - 40000);
 }
 
+// Head register of the push FIFO: the oldest head arrival not yet in the
+// tree, which waits from two cycles after its commit
+Arrival *Bench::push_head() {
+  for (auto &a : arrivals_) {
+    if (a.entered != kNotEntered) continue;
+    return (a.commit + 2 <= cycle_) ? &a : nullptr;
+  }
+  return nullptr;
+}
+
+// HOST reference of a beat committing now, with the global window empty in
+// force in the cycle before: the oldest head arrival committed before now
+// that had not entered the tree before that cycle. source tells where the
+// rank engine finds it in that cycle: push FIFO head, E5, E4, or none.
+uint32_t Bench::host_reference(bool *found, int *source, bool *fixup) {
+  *found = false;
+  *source = 3;
+  *fixup = false;
+  for (const auto &a : arrivals_) {
+    if (a.commit >= cycle_) break;
+    if (a.entered != kNotEntered && a.entered + 1 < cycle_) continue;
+    uint64_t before = cycle_ - 1;
+    *found = true;
+    *source = (a.commit + 2 <= before) ? 0 : (a.commit + 1 == before) ? 1 : 2;
+    *fixup = a.fixup;
+    return a.wide;
+  }
+  return force_prev_.base;
+}
+
 void Bench::drive_tree(bool drain) {
   bool sp = (policy_ == kSp);
   bool empty = tree_.empty();
@@ -607,15 +661,22 @@ void Bench::drive_tree(bool drain) {
     stats.empty_holds++;
   }
 
+  Arrival *head = push_head();
+  bool room = static_cast<int>(tree_.size()) < kTreeCap;
+
   op_kind_ = kNone;
   if (directed_) {
-    op_kind_ = directed_push_ ? kPush : kNone;
+    op_kind_ = directed_pop_ ? kPop : head ? kPush : kNone;
+    if (directed_pop_ && !have_visible) error("directed pop without a visible entry", 0, 1);
   } else if (empty_hold_ > 0) {
     empty_hold_--;
   } else if (drain) {
-    if (have_visible) op_kind_ = kPop;
+    if (head && room) {
+      op_kind_ = kPush;
+    } else if (have_visible) {
+      op_kind_ = kPop;
+    }
   } else {
-    bool room = static_cast<int>(tree_.size()) < kTreeCap;
     bool grow = static_cast<int>(tree_.size()) < target_size_;
     uint32_t r = rnd(100);
     if (!have_visible) {
@@ -640,7 +701,12 @@ void Bench::drive_tree(bool drain) {
   bool enters = (op_kind_ == kPush || op_kind_ == kReplace);
   bool takes = (op_kind_ == kPop || op_kind_ == kReplace);
 
-  uint32_t wkey = directed_ ? directed_wkey_ : pick_enter_wkey();
+  // A PUSH takes the waiting head arrival, and so does a REPLACE whose pop
+  // found the queue's last descriptor. Entries without one stand for others.
+  take_head_ = head && enters && (op_kind_ == kPush || directed_ || chance(35));
+  uint32_t wkey = take_head_ ? head->wide : pick_enter_wkey();
+  top_->push_head_valid = head != nullptr;
+  top_->push_head_wkey = head ? head->wide : static_cast<uint32_t>(rng_());
   op_entry_ = TreeEntry{0, 0, rnd(kQueues), rnd(4), rnd(1u << kIndexBits), cycle_, seq_++};
 
   top_->tree_op_valid = valid;
@@ -695,6 +761,11 @@ void Bench::drive_tree(bool drain) {
   obs_.enter_wide = want.wide;
   op_entry_.key = want.key;
   op_entry_.wide = want.wide;
+
+  if (op_fire_ && take_head_) {
+    head->entered = cycle_;
+    if (directed_ && head->tag >= 0) directed_keys_[head->tag] = want.key;
+  }
 
   if (obs_.enter) {
     stats.clamps[sp][want.outcome]++;
@@ -923,19 +994,24 @@ void Bench::step(bool allow_beats, bool drain) {
   if (b4.valid) {
     QueueState &qs = queues_[b4.queue];
     uint32_t round = 0;
-    uint32_t want =
-        rank_model(policy_, shift_, b4, force_prev_, force_empty_prev_, last_w_, qs, &round);
+    bool found = false;
+    int source = 3;
+    bool from_fixup = false;
+    uint32_t host_ref = force_prev_.base;
+    if (force_empty_prev_) host_ref = host_reference(&found, &source, &from_fixup);
+    uint32_t want = rank_model(policy_, shift_, b4, force_prev_, host_ref, qs, &round);
     stats.rank_checks++;
     stats.rank_by_policy[policy_]++;
     if (top_->rank_wkey_e4 != want) error("rank_wkey_e4", top_->rank_wkey_e4, want);
-    if (directed_ && b4.queue < 3) directed_ranks_[b4.queue] = top_->rank_wkey_e4;
+    if (directed_ && b4.tag >= 0) directed_ranks_[b4.tag] = top_->rank_wkey_e4;
     if (policy_ == kWfq && !b4.head && want - force_prev_.base > kSpan &&
         want - force_prev_.base < 0x80000000u) {
       stats.deep_wfq++;
     }
     if (policy_ == kHost && force_empty_prev_) {
-      stats.host_last++;
-      if (history_[0].commit) stats.host_forwarded++;
+      stats.host_empty++;
+      stats.host_from[source]++;
+      if (from_fixup) stats.host_from_fixup++;
       uint32_t from_base =
           force_prev_.base + static_cast<uint32_t>(signed16(b4.hrank - force_prev_.base));
       if (from_base != want) stats.host_moved++;
@@ -949,8 +1025,14 @@ void Bench::step(bool allow_beats, bool drain) {
     if (b4.commit) {
       if (policy_ == kSp) qs.last_round = round;
       if (policy_ == kWfq) qs.last_finish = want;
-      last_w_ = want;
       recent_.push_back(want);
+
+      // A beat linked behind a descriptor that a pop takes in the same cycle
+      // becomes a head arrival in E5
+      bool fixup = !b4.head && obs_.take && (directed_ ? b4.fixup : chance(30));
+      if (directed_ && b4.fixup && !fixup) error("directed fixup without a pop", 0, 1);
+      if (b4.head || fixup) arrivals_.push_back(Arrival{cycle_, want, kNotEntered, fixup, b4.tag});
+      if (fixup) stats.fixups++;
       if (recent_.size() > 64) recent_.erase(recent_.begin());
     }
   }
@@ -967,56 +1049,113 @@ void Bench::step(bool allow_beats, bool drain) {
   force_empty_ = obs_prev_.tree_empty && !obs_prev_.enter;
   if (obs_.take) tree_.erase(tree_.begin() + static_cast<long>(pop_slot_));
   if (obs_.enter) tree_.push_back(op_entry_);
+  while (!arrivals_.empty() && arrivals_.front().entered != kNotEntered &&
+         arrivals_.front().entered + 2 < cycle_) {
+    arrivals_.pop_front();
+  }
 
   tick();
   check_registers();
 }
 
-// Under HOST from reset, queue 1 opens the empty tree with rank 32,000 and
-// queue 2 follows lag cycles later with rank 33,000. Both must keep their
-// ranks and enter unclamped, whatever the lag.
-void Bench::host_burst_case(int lag) {
+static Beat host_beat(int tag, uint32_t queue, uint32_t hrank, bool head) {
+  Beat b;
+  b.valid = true;
+  b.queue = queue;
+  b.len = 64;
+  b.hrank = hrank;
+  b.commit = true;
+  b.head = head;
+  b.tag = tag;
+  return b;
+}
+
+// Runs one HOST case from reset. beats[i] commits in cycle commits[i], and
+// a PUSH is issued whenever a head arrival waits, except in the pop cycles.
+void Bench::directed_case(const char *name, const std::vector<Beat> &beats,
+                          const std::vector<int> &commits, const std::vector<int> &pops,
+                          int cycles) {
   policy_ = kHost;
   top_->regs_policy = kHost;
+  top_->regs_wfq_shift = 0;
   do_reset(4, false);
   wait_init();
 
-  const uint32_t rank_first = 32000;
-  const uint32_t rank_second = 33000;
-  Beat first;
-  first.valid = true;
-  first.queue = 1;
-  first.len = 64;
-  first.hrank = rank_first;
-  first.commit = true;
-  first.head = true;
-  Beat second = first;
-  second.queue = 2;
-  second.hrank = rank_second;
-
-  // Commit in E4 four cycles after E0, PUSH two cycles after the commit
   directed_ = true;
-  directed_ranks_[1] = directed_ranks_[2] = 0;
+  for (auto &r : directed_ranks_) r = 0;
+  for (auto &k : directed_keys_) k = 0;
   directed_clamps_ = 0;
-  for (int c = 0; c < lag + 12; c++) {
-    directed_beat_ = (c == 0) ? first : (c == lag) ? second : Beat();
-    directed_push_ = (c == 6) || (c == lag + 6);
-    directed_wkey_ = (c == 6) ? rank_first : rank_second;
+  uint64_t errors = stats.errors;
+  for (int c = 0; c < cycles; c++) {
+    directed_beat_ = Beat();
+    for (size_t i = 0; i < beats.size(); i++) {
+      if (commits[i] == c + 4) directed_beat_ = beats[i];
+    }
+    directed_pop_ = false;
+    for (int p : pops) directed_pop_ = directed_pop_ || (p == c);
     step(false, false);
   }
   directed_ = false;
-  directed_push_ = false;
-  for (int guard = 0; !tree_.empty() && guard < 100; guard++) step(false, true);
-  for (int c = 0; c < 4; c++) step(false, true);
-
-  if (directed_ranks_[1] != rank_first) {
-    error("burst case first rank", directed_ranks_[1], rank_first);
+  directed_pop_ = false;
+  for (int guard = 0; (!tree_.empty() || !arrivals_.empty()) && guard < 100; guard++) {
+    step(false, true);
   }
-  if (directed_ranks_[2] != rank_second) {
-    error("burst case second rank", directed_ranks_[2], rank_second);
+  if (stats.errors != errors) std::printf("ERROR in directed case: %s\n", name);
+  stats.directed_cases++;
+}
+
+// Queue 1 opens the empty tree with rank 32,000 and queue 2 follows lag
+// cycles later with rank 33,000. Both keep their ranks and enter unclamped.
+void Bench::host_burst_case(int lag) {
+  const uint32_t rank_first = 32000;
+  const uint32_t rank_second = 33000;
+  directed_case("burst into an empty tree",
+                {host_beat(0, 1, rank_first, true), host_beat(1, 2, rank_second, true)},
+                {4, 4 + lag}, {}, lag + 12);
+  if (directed_ranks_[0] != rank_first) error("burst case first rank", directed_ranks_[0], rank_first);
+  if (directed_ranks_[1] != rank_second) {
+    error("burst case second rank", directed_ranks_[1], rank_second);
   }
   if (directed_clamps_ != 0) error("burst case clamps", directed_clamps_, 0);
-  stats.burst_cases++;
+}
+
+// Queue 1 holds the only entry, key 0x0000, popped in cycle p = 10 with no
+// pop after it. Head arrivals of queue 2 at 0x0000, queue 3 at 0x7000 and
+// queue 4 at 0xE000 commit in p + 1, p + 3 and p + 4. Queue 2 opens the
+// window in p + 3 and is the reference of both later beats, so queue 3 lies
+// 0x7000 above it and queue 4 0x2000 below it, clamped LOW to key 0xF001.
+void Bench::review_unopened_case() {
+  directed_case("head arrival that has not opened the window",
+                {host_beat(0, 1, 0x0000, true), host_beat(1, 2, 0x0000, true),
+                 host_beat(2, 3, 0x7000, true), host_beat(3, 4, 0xE000, true)},
+                {4, 11, 13, 14}, {10}, 24);
+  static const uint32_t kRanks[] = {0x00000000u, 0x00000000u, 0x00007000u, 0xFFFFE000u};
+  for (int i = 0; i < 4; i++) {
+    if (directed_ranks_[i] != kRanks[i]) error("unopened case rank", directed_ranks_[i], kRanks[i]);
+  }
+  if (directed_keys_[3] != 0xF001u) error("unopened case key of queue 4", directed_keys_[3], 0xF001u);
+  if (signed16(directed_keys_[2] - directed_keys_[1]) <= 0) {
+    error("unopened case key of queue 3 not above queue 2", directed_keys_[2], directed_keys_[1]);
+  }
+}
+
+// Queue 1 holds the only entry, key 0x0000, for its only descriptor, popped
+// in cycle p = 10. Its next beat, at 0x7000, commits in p and becomes a head
+// arrival in E5, which opens the tree in p + 2. A head arrival of queue 2 at
+// 0xE000 committing in p + 3 is unwrapped against it to 0x0000_E000 and
+// enters unclamped behind it.
+void Bench::review_fixup_case() {
+  Beat next = host_beat(1, 1, 0x7000, false);
+  next.fixup = true;
+  directed_case("head arrival made in E5",
+                {host_beat(0, 1, 0x0000, true), next, host_beat(2, 2, 0xE000, true)},
+                {4, 10, 13}, {10}, 24);
+  static const uint32_t kRanks[] = {0x00000000u, 0x00007000u, 0x0000E000u};
+  for (int i = 0; i < 3; i++) {
+    if (directed_ranks_[i] != kRanks[i]) error("E5 case rank", directed_ranks_[i], kRanks[i]);
+  }
+  if (directed_keys_[2] != 0xE000u) error("E5 case key of queue 2", directed_keys_[2], 0xE000u);
+  if (directed_clamps_ != 0) error("E5 case clamps", directed_clamps_, 0);
 }
 
 bool Bench::run(uint64_t phases) {
@@ -1024,6 +1163,8 @@ bool Bench::run(uint64_t phases) {
   top_->regs_policy = kHost;
   top_->regs_wfq_shift = 0;
   for (int lag = 1; lag <= 4 && stats.errors == 0; lag++) host_burst_case(lag);
+  if (stats.errors == 0) review_unopened_case();
+  if (stats.errors == 0) review_fixup_case();
   do_reset(4);
   wait_init();
 
@@ -1053,7 +1194,9 @@ bool Bench::run(uint64_t phases) {
 
     // Drain: pipeline first, then the tree
     for (int c = 0; c < 8; c++) step(false, true);
-    for (int guard = 0; !tree_.empty() && guard < 10000; guard++) step(false, true);
+    for (int guard = 0; (!tree_.empty() || !arrivals_.empty()) && guard < 10000; guard++) {
+      step(false, true);
+    }
     for (int c = 0; c < 4; c++) step(false, true);
   }
   return stats.errors == 0;
@@ -1132,10 +1275,17 @@ int main(int argc, char **argv) {
   std::printf("clamps with an unchanged key global/SP %llu/%llu\n",
               static_cast<unsigned long long>(stats.same_key_clamps[0]),
               static_cast<unsigned long long>(stats.same_key_clamps[1]));
-  std::printf("HOST ranks against the newest committed rank %llu, forwarded %llu, moved %llu\n",
-              static_cast<unsigned long long>(stats.host_last),
-              static_cast<unsigned long long>(stats.host_forwarded),
+  std::printf("HOST ranks with the window empty in force %llu, against the push FIFO head/E5/E4/"
+              "base %llu/%llu/%llu/%llu, moved %llu\n",
+              static_cast<unsigned long long>(stats.host_empty),
+              static_cast<unsigned long long>(stats.host_from[0]),
+              static_cast<unsigned long long>(stats.host_from[1]),
+              static_cast<unsigned long long>(stats.host_from[2]),
+              static_cast<unsigned long long>(stats.host_from[3]),
               static_cast<unsigned long long>(stats.host_moved));
+  std::printf("head arrivals made in E5 %llu, HOST references among them %llu\n",
+              static_cast<unsigned long long>(stats.fixups),
+              static_cast<unsigned long long>(stats.host_from_fixup));
   std::printf("young skips %llu, same-class replaces %llu, entries into an empty tree %llu\n",
               static_cast<unsigned long long>(stats.young_skips),
               static_cast<unsigned long long>(stats.replace_same_class),
@@ -1167,10 +1317,14 @@ int main(int argc, char **argv) {
       {"SP clamp against a class emptied by the previous pop", stats.emptied_class_clamps},
       {"global clamp that leaves the 16-bit key unchanged", stats.same_key_clamps[0]},
       {"SP clamp that leaves the 13-bit round unchanged", stats.same_key_clamps[1]},
-      {"HOST burst into an empty tree, lags 1 to 4", stats.burst_cases == 4 ? 1u : 0u},
-      {"HOST rank against the newest committed rank", stats.host_last},
-      {"HOST rank against the rank committed in the cycle before", stats.host_forwarded},
+      {"HOST directed cases, burst lags 1 to 4 and both review cases",
+       stats.directed_cases == 6 ? 1u : 0u},
+      {"HOST rank against the push FIFO head", stats.host_from[0]},
+      {"HOST rank against the head arrival committed in the cycle before", stats.host_from[1]},
+      {"HOST rank against the head arrival committing in E4", stats.host_from[2]},
+      {"HOST rank against the base with the window empty in force", stats.host_from[3]},
       {"HOST rank that the window base would unwrap otherwise", stats.host_moved},
+      {"HOST rank against a head arrival made in E5", stats.host_from_fixup},
   };
   for (const auto &c : covers) {
     if (c.count == 0) {
