@@ -28,6 +28,8 @@ module jf_rank (
     tree_first_young,
     tree_empty,
     aft_enter_wkey,
+    aft_push_head_valid,
+    aft_push_head_wkey,
     rank_base_w,
     rank_high_w,
     rank_sp_rb,
@@ -74,6 +76,10 @@ module jf_rank (
   input  wire                            tree_empty;
   input  wire [JF_WKEY_W-1:0]            aft_enter_wkey;
 
+  // Oldest head arrival waiting in the push FIFO
+  input  wire                            aft_push_head_valid;
+  input  wire [JF_WKEY_W-1:0]            aft_push_head_wkey;
+
   // Window in force
   output wire [JF_WKEY_W-1:0]            rank_base_w;
   output wire [JF_WKEY_W-1:0]            rank_high_w;
@@ -102,6 +108,7 @@ module jf_rank (
 
   wire                  sp_mode = (regs_policy == JF_POL_SP);
   wire                  wfq_mode = (regs_policy == JF_POL_WFQ);
+  wire                  host_mode = (regs_policy == JF_POL_HOST);
 
   // ==========================================================================
   // Observed operation
@@ -145,6 +152,8 @@ module jf_rank (
   // Key windows
   // ==========================================================================
 
+  wire window_empty;
+
   jf_rank_window u_window (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -160,6 +169,7 @@ module jf_rank (
       .enter_wkey      (aft_enter_wkey),
       .base_w          (rank_base_w),
       .high_w          (rank_high_w),
+      .empty_w         (window_empty),
       .sp_rb           (rank_sp_rb),
       .sp_rh           (rank_sp_rh),
       .base_q          (rank_base_q),
@@ -191,7 +201,11 @@ module jf_rank (
   assign rank_init_done = init_done;
 
   wire                   write_e4;
+  reg                    arrival_valid_e5;
+  reg  [  JF_WKEY_W-1:0] arrival_wkey_e5;
   reg  [JF_QUEUE_AW-1:0] queue_e4;
+  reg  [  JF_WKEY_W-1:0] head_rank_e4;
+  reg  [  JF_WKEY_W-1:0] back_rank_e4;
   wire [    STATE_W-1:0] state_new_e4;
   wire [    STATE_W-1:0] state_rd_data;
 
@@ -308,13 +322,48 @@ module jf_rank (
     state_e3    <= (write_e4 && (queue_e4 == queue_e2)) ? state_new_e4 : state_e2;
   end
 
+  // Host rank unwrapped against a wide reference
+  function [JF_WKEY_W-1:0] unwrap_host;
+    input [JF_HRANK_W-1:0] rank;
+    input [JF_WKEY_W-1:0] reference;
+    reg [JF_KEY_W-1:0] delta;
+    reg carry;
+    reg [UPPER_W-1:0] upper;
+    begin
+      delta = rank - reference[JF_KEY_W-1:0];
+      carry = rank < reference[JF_KEY_W-1:0];
+      upper = reference[JF_WKEY_W-1:JF_KEY_W];
+      if (delta[JF_KEY_W-1] != carry) begin
+        upper = carry ? upper + 1'b1 : upper - 1'b1;
+      end
+      unwrap_host = {upper, rank};
+    end
+  endfunction
+
   // Host rank unwrapped against the base
   wire [JF_KEY_W-1:0] host_delta = hrank_e3 - rank_base_w[JF_KEY_W-1:0];
   wire host_carry = hrank_e3 < rank_base_w[JF_KEY_W-1:0];
   wire [UPPER_W-1:0] base_upper = rank_base_w[JF_WKEY_W-1:JF_KEY_W];
   wire [    UPPER_W-1:0] host_upper = (host_delta[JF_KEY_W-1] == host_carry) ? base_upper :
                                       host_carry ? base_upper + 1'b1 : base_upper - 1'b1;
-  wire [JF_WKEY_W-1:0] host_rank = {host_upper, hrank_e3};
+  wire [JF_WKEY_W-1:0] host_from_base = {host_upper, hrank_e3};
+
+  // Host rank unwrapped against the head arrivals not yet in the tree
+  wire [JF_WKEY_W-1:0] host_from_push = unwrap_host(hrank_e3, aft_push_head_wkey);
+  wire [JF_WKEY_W-1:0] host_from_arrival = unwrap_host(hrank_e3, arrival_wkey_e5);
+  wire [JF_WKEY_W-1:0] host_from_head = unwrap_host(hrank_e3, head_rank_e4);
+
+  // While the window is empty in force, the oldest head arrival that has not
+  // entered the tree is the one that will open the window, so the host rank
+  // is unwrapped in its frame. Oldest first, it waits in the push FIFO, was
+  // committed in the cycle before (E5), or commits in E4 now. The E4 outcome
+  // arrives late, so it only picks between finished sums.
+  wire host_waiting = aft_push_head_valid || arrival_valid_e5;
+  wire host_forward = window_empty && !host_waiting && write_e4 && qm_head_pre_e4;
+  wire [JF_WKEY_W-1:0] host_from_waiting = aft_push_head_valid ? host_from_push : host_from_arrival;
+  wire [JF_WKEY_W-1:0] host_from_held =
+      (window_empty && host_waiting) ? host_from_waiting : host_from_base;
+  wire [JF_WKEY_W-1:0] host_rank = host_forward ? host_from_head : host_from_held;
 
   wire [JF_WROUND_W-1:0] class_base = rank_sp_rb[class_e3*JF_WROUND_W+:JF_WROUND_W];
   wire [JF_WKEY_W-1:0] wfq_start = rank_base_w + {{(JF_WKEY_W - PRODUCT_W) {1'b0}}, offset_e3};
@@ -324,11 +373,10 @@ module jf_rank (
 
   always @(*) begin
     case (regs_policy)
-      JF_POL_SP:   head_rank = {class_e3, sp_round};
-      JF_POL_WFQ:  head_rank = wfq_start;
-      JF_POL_EDF:  head_rank = deadline_e3;
-      JF_POL_SRPT: head_rank = {{(JF_WKEY_W - JF_UNITS_W) {1'b0}}, units_e3};
-      default:     head_rank = host_rank;
+      JF_POL_SP:  head_rank = {class_e3, sp_round};
+      JF_POL_WFQ: head_rank = wfq_start;
+      JF_POL_EDF: head_rank = deadline_e3;
+      default:    head_rank = {{(JF_WKEY_W - JF_UNITS_W) {1'b0}}, units_e3};
     endcase
   end
 
@@ -382,14 +430,14 @@ module jf_rank (
   );
 
   wire follow_e3 = same_e3 && write_e4;
+  wire [JF_WKEY_W-1:0] back_rank = !follow_e3 ? back_own :
+      qm_head_pre_e4 ? back_after_head : back_after_back;
 
   // ==========================================================================
   // E4 : pick by head_pre, policy state write
   // ==========================================================================
 
   reg valid_e4;
-  reg [JF_WKEY_W-1:0] head_rank_e4;
-  reg [JF_WKEY_W-1:0] back_rank_e4;
   reg [STATE_W-1:0] state_e4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -400,10 +448,12 @@ module jf_rank (
     end
   end
 
+  // The host rank waits for the E4 outcome, so it is picked at these
+  // registers, after the policy muxes
   always @(posedge clk) begin
     queue_e4     <= queue_e3;
-    head_rank_e4 <= head_rank;
-    back_rank_e4 <= !follow_e3 ? back_own : qm_head_pre_e4 ? back_after_head : back_after_back;
+    head_rank_e4 <= host_mode ? host_rank : head_rank;
+    back_rank_e4 <= host_mode ? host_rank : back_rank;
     state_e4     <= follow_e3 ? state_new_e4 : state_e3;
   end
 
@@ -423,5 +473,24 @@ module jf_rank (
   assign state_new_e4 = qm_head_pre_e4 ? state_head_e4 : state_back_e4;
 
   assign write_e4 = valid_e4 && qm_valid_e4 && qm_commit_e4;
+
+  // ==========================================================================
+  // E5 : head arrival on its way to the push FIFO
+  // ==========================================================================
+
+  // Only beats with head_pre are taken. A beat that becomes a head arrival in
+  // E5 met a pop in its commit cycle, so the window is not empty in force
+  // again before that beat waits in the push FIFO.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_valid_e5 <= 1'b0;
+    end else begin
+      arrival_valid_e5 <= write_e4 && qm_head_pre_e4;
+    end
+  end
+
+  always @(posedge clk) begin
+    arrival_wkey_e5 <= head_rank_e4;
+  end
 
 endmodule
