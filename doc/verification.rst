@@ -359,6 +359,19 @@ rv1_window_lag_global       small  Under EDF, six queues hold heads 1,000
                                    clamp that a window which had taken in the
                                    pop of the previous cycle would not make)
                                    at least 8 times.
+rv2_host_empty_window       both   Under HOST with CREDIT_LIMIT at 1, one
+                                   descriptor (host rank 0) is popped and the
+                                   tree is empty. A beat of queue 1 (host rank
+                                   32,000) is accepted, and one of queue 2
+                                   (33,000) follows 1, 2 or 3 cycles later,
+                                   while the window is empty in force. Queue 1
+                                   must leave first with key 32,000, then
+                                   queue 2 with key 33,000, and CNT_CLAMPS must
+                                   hold. Fails when the first PUSH falls
+                                   before the cycle ahead of the second commit.
+rv2_host_window_control     both   The same with the second beat 4 cycles
+                                   behind, after the first PUSH has set the
+                                   window in force.
 =========================== ====== =============================================
 
 The class windows of SP are not driven at rounds 2^28 away. A round of a

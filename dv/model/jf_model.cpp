@@ -121,6 +121,7 @@ void Model::reset(uint64_t cycle) {
   window_history_.fill(Window());
   arrivals_.clear();
   pipeline_.clear();
+  last_wide_ = 0;
   walks_.clear();
   walker_free_at_ = 0;
   recent_frees_.clear();
@@ -645,7 +646,12 @@ uint32_t Model::rank_of(const EnqFields &beat, uint64_t time_ns, bool head_pre, 
     }
     case POL_EDF: return uint32_t(time_ns >> 6) + s.budget;
     case POL_SRPT: return units_of(beat.length);
-    default: return w.base + uint32_t(sdiff16(beat.host_rank, w.base & 0xFFFF));
+    default: {
+      // An empty window in force carries no frame, so the newest committed
+      // rank stands in for it
+      uint32_t ref = w.empty ? last_wide_ : w.base;
+      return ref + uint32_t(sdiff16(beat.host_rank, ref & 0xFFFF));
+    }
   }
 }
 
@@ -989,6 +995,7 @@ void Model::window_in_force() {
   const WindowOp &op = window_op_;
   force_             = window_;
   force_.count       = uint32_t(tree_.size());
+  force_.empty       = op.empty_start && !op.inserted;
   if (!op.inserted) return;
   if (!op.sp) {
     if (op.empty_start) {
@@ -1171,6 +1178,7 @@ void Model::process_commit() {
   d.commit_cycle = cycle_;
   d.index        = -1;
   d.wide         = rank_of(f, beat.time_ns, head_pre, q, window_during(cycle_ - 1));
+  last_wide_     = d.wide;
   bool head_arrival = s.fifo.empty();
   s.fifo.push_back(d);
   s.backlog_units += d.units;

@@ -271,6 +271,7 @@ struct QueueState {
 struct Window {
   uint32_t base = 0;
   uint32_t high = 0;
+  bool     empty = true;
   std::array<uint32_t, 8> rb{};
   std::array<uint32_t, 8> rh{};
   std::array<uint32_t, 8> n{};
@@ -592,6 +593,7 @@ private:
 
   std::deque<HeadArrival> arrivals_;
   std::deque<PendingBeat> pipeline_;
+  uint32_t last_wide_ = 0;
   std::deque<PendingWalk> walks_;
   uint64_t walker_free_at_ = 0;
   std::deque<std::pair<uint64_t, uint32_t>> recent_frees_;

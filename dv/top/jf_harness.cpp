@@ -634,6 +634,7 @@ void Harness::post(const Sample &s) {
   if (s.deq_fire) {
     checker.check_deq(s.deq_data, cycle);
     DeqFields f = decode_deq(s.deq_data);
+    if (record_dequeued) dequeued.push_back(f);
     uint32_t units = units_of(f.length);
     if (knobs.mac_mode == MAC_DELAY || knobs.mac_mode == MAC_NONE) {
       uint64_t due = cycle + pick(uint64_t(knobs.mac_delay_min), uint64_t(knobs.mac_delay_max));

@@ -166,6 +166,10 @@ public:
   std::vector<Departure> departures;
   bool record_departures = false;
 
+  // Beats taken on the dequeue stream, as the port carried them
+  std::vector<DeqFields> dequeued;
+  bool record_dequeued = false;
+
   // End of test
   bool settle(uint64_t limit = 200000);
   int finish();

@@ -953,9 +953,16 @@ static bool move_push_case(Harness &h, int path, bool raise, uint32_t entering,
   const uint32_t anchor   = 0x1000;
   const uint32_t mover    = raise ? 0x8FFF : 0x0800;
   const uint32_t holder   = path == PATH_PUSH ? 1 : 4;
+  size_t before           = h.model().insert_log.size();
   h.send(holder, 64, anchor);
   h.run_until([&] { return h.enq_waiting() == 0; }, 400, "anchor beat");
   h.run(12);
+
+  // The anchor enters an empty tree and unwraps against the newest committed
+  // rank, so its wide rank can lie in another 2^16 frame. The window is
+  // planned in the anchor's frame.
+  const Model::InsertRecord *anchored = insert_of(h, holder, before);
+  uint32_t frame = anchored ? anchored->wide - anchor : 0;
   if (path == PATH_STALE) {
     disable_queue(h, holder);
     h.run_until([&] { return !h.model().queue(holder).flushing; }, 400, "walk");
@@ -983,7 +990,9 @@ static bool move_push_case(Harness &h, int path, bool raise, uint32_t entering,
     int kind = path == PATH_PUSH ? OP_PUSH : OP_REPLACE;
     hit = moved->kind == OP_PUSH && enter->kind == kind && enter->cycle == moved->cycle + 1 &&
           (path != PATH_STALE || enter->stale_pop) && (path != PATH_LAST || enter->last_pop);
-    if (hit) expect_insert(h, *enter, raise ? anchor : mover, raise ? mover : anchor, entering);
+    if (hit)
+      expect_insert(h, *enter, frame + (raise ? anchor : mover), frame + (raise ? mover : anchor),
+                    frame + entering);
   }
   h.mac_return(owed);
   h.settle(4000);

@@ -910,4 +910,115 @@ JF_TEST(rv1_window_lag_global) {
   h.require_cover("clamp_by_lag", 8);
 }
 
+// ============================================================================
+// HOST ranks behind an emptied tree
+// ============================================================================
+
+namespace {
+
+// Queue 0 spends the only credit at rank 0, so the newest committed wide rank
+// is 0 when the first beat commits. The second beat unwraps to 33,000 against
+// the first beat's rank while the window is empty in force, and against the
+// base set by the first PUSH after that. Neither beat is clamped.
+constexpr uint32_t EARLY_QUEUE = 1;
+constexpr uint32_t LATE_QUEUE  = 2;
+constexpr uint32_t EARLY_RANK  = 32000;
+constexpr uint32_t LATE_RANK   = 33000;
+
+uint64_t accept_beat(Harness &h, uint32_t queue, uint32_t length, uint32_t rank) {
+  h.send(queue, length, rank);
+  for (int i = 0; i < 50; i++) {
+    h.tick();
+    if (h.enq_fired_now) return h.cycle - 1;
+  }
+  h.fail("host rank beat of queue %u was not accepted", queue);
+  return 0;
+}
+
+// The second beat is accepted gap cycles after the first. With empty_window
+// the PUSH of the first must come no earlier than the cycle before the
+// second beat's commit, so the window is empty in force for that commit.
+// Otherwise the PUSH must come earlier.
+void host_unwrap_case(Harness &h, int gap, bool empty_window) {
+  char what[80];
+  snprintf(what, sizeof(what), "second beat %d cycles behind", gap);
+  h.reset(4, false);
+  h.model().record_inserts = true;
+  h.knobs.mac_mode         = MAC_NONE;
+  h.write_quiet(REG_CREDIT_LIMIT, 1);
+
+  // Drain to an empty tree with no credit left
+  h.send(0, 1, 0);
+  h.settle(2000);
+  h.run(8);
+  if (credit_balance(h) != 0) h.fail("%s: CREDIT_BAL is not 0 after the first pop", what);
+  uint32_t clamps   = h.read(REG_CNT_CLAMPS);
+  uint32_t accepted = h.read(REG_CNT_ACCEPTED);
+  h.run(8);
+
+  // Two beats gap cycles apart, held in the tree
+  h.dequeued.clear();
+  h.record_dequeued = true;
+  size_t from       = h.model().insert_log.size();
+  uint64_t first    = accept_beat(h, EARLY_QUEUE, 64, EARLY_RANK);
+  h.run(uint64_t(gap - 1));
+  uint64_t second = accept_beat(h, LATE_QUEUE, 64, LATE_RANK);
+  if (first == 0 || second != first + uint64_t(gap))
+    h.fail("%s: beats accepted in cycles %llu and %llu", what, (unsigned long long)first,
+           (unsigned long long)second);
+  commit_sent(h);
+  h.run(8);
+  if (h.read(REG_CNT_ACCEPTED) != accepted + 2)
+    h.fail("%s: CNT_ACCEPTED did not count both beats", what);
+
+  const Model::InsertRecord *push = find_insert(h, EARLY_QUEUE, OP_PUSH, from);
+  uint64_t commit = second + COMMIT_DELAY;
+  if (!push) {
+    h.fail("%s: the first beat was not pushed", what);
+  } else {
+    bool empty_in_force = push->cycle + 1 >= commit;
+    printf("INFO %s: accepted %llu, PUSH %llu, second commit %llu, window %s in force\n", what,
+           (unsigned long long)first, (unsigned long long)push->cycle,
+           (unsigned long long)commit, empty_in_force ? "empty" : "set");
+    if (empty_in_force != empty_window)
+      h.fail("%s: the window is %s in force for the second commit, so the case loses its point",
+             what, empty_in_force ? "empty" : "set");
+  }
+
+  // Release both
+  restore_credits(h);
+  h.settle(4000);
+  h.record_dequeued = false;
+  if (h.dequeued.size() != 2) {
+    h.fail("%s: %zu beats dequeued, expected 2", what, h.dequeued.size());
+  } else {
+    const DeqFields &a = h.dequeued[0];
+    const DeqFields &b = h.dequeued[1];
+    printf("INFO %s: dequeued queue %u key %04x, then queue %u key %04x\n", what, a.queue, a.key,
+           b.queue, b.key);
+    if (a.queue != EARLY_QUEUE || a.key != EARLY_RANK || b.queue != LATE_QUEUE ||
+        b.key != LATE_RANK)
+      h.fail("%s: dequeued queue %u key %04x then queue %u key %04x, expected queue %u key %04x "
+             "then queue %u key %04x",
+             what, a.queue, a.key, b.queue, b.key, EARLY_QUEUE, EARLY_RANK, LATE_QUEUE, LATE_RANK);
+  }
+  uint32_t clamps_now = h.read(REG_CNT_CLAMPS);
+  if (clamps_now != clamps)
+    h.fail("%s: CNT_CLAMPS moved from %u to %u", what, clamps, clamps_now);
+  expect_clamp_count(h, what);
+}
+
+}  // namespace
+
+// Under HOST, a beat committed while the window is empty in force, because
+// the head arrival before it has not yet been pushed, unwraps against that
+// arrival's wide rank
+JF_TEST(rv2_host_empty_window) {
+  for (int gap = 1; gap <= 3; gap++) host_unwrap_case(h, gap, true);
+}
+
+// The same with the second beat far enough behind that the first beat's
+// PUSH has set the window in force
+JF_TEST(rv2_host_window_control) { host_unwrap_case(h, 4, false); }
+
 }  // namespace jf
