@@ -20,6 +20,12 @@ processing time). The block has one clock (``clk``, 360 MHz) and one
 active-low asynchronous reset (``rst_n``). It orders descriptors only and
 never sees packet bytes.
 
+Sizes in this document are those of the shipped build. A small build with 8
+queues, 32 descriptors and a 2-way, 3-level tree of 14 entries exists for
+proofs and unit tests. It follows the same rules with its own sizes: the
+queue limit of BAD_QUEUE, QSEL and QUEUE_COUNT is 8, FREE_COUNT resets to 32,
+and the stale-entry limit of section 9 is 6.
+
 Every rule in this document is stated at the ports, or at the two observation
 interfaces of section 13, so that a testbench can predict every output.
 
@@ -122,11 +128,12 @@ status      32:30   status code below
 reserved    39:33   zero
 =========== ======= ====================================================
 
-The status codes are listed below in the order in which they are checked.
-The first code whose condition holds at the commit is returned. Only ACCEPT
-stores the descriptor. Every other status drops it and increments the drop
-counter of the queue when the queue number addresses one of the block's
-queues.
+The status codes are listed below in the order in which they are checked. The
+first code whose condition holds at the commit is returned. Only ACCEPT stores
+the descriptor. Every other status drops it and increments the drop counter of
+the queue when the queue number addresses one of the block's queues. Lowering
+QUEUE_COUNT below a queue that holds descriptors leaves them queued and sent
+as before, and only new beats of that queue get BAD_QUEUE.
 
 ==== ============ ==========================================================
 Code Name         Condition
@@ -258,12 +265,17 @@ SRPT   units of the beat
 ====== =========================================================================
 
 Under HOST, ``ref`` is ``base`` unless the global window is empty in force
-during cycle *c* - 1 (section 7.2). It is then ``last_w``, the wide rank of the
-newest beat committed with ACCEPT before cycle *c*, under any policy, or 0
-when none has committed since reset. A head arrival that opened an empty tree
-takes a few cycles to reach the window, so the beats that follow it are
-unwrapped against the newest committed rank rather than against the frame of
-the last entry before the tree emptied.
+during cycle *c* - 1 (section 7.2). Let *u* then be the last cycle before *c*
+in which the global window was not empty in force. ``ref`` is the wide rank
+of the first beat with ``head_pre`` committed with ACCEPT after cycle *u* and
+before cycle *c*, or, when there is none, of the newest beat with
+``head_pre`` committed with ACCEPT before cycle *c*, under any policy. It is
+0 when no such beat has committed since reset. A head arrival that opens an
+empty tree takes three cycles to reach the window, so the beats committed
+meanwhile are unwrapped against the rank that will open the window rather
+than against the frame of the last entry before the tree emptied. The base in force during *c* - 1 does not take in
+the pops of cycles *c* - 3 to *c* - 1, so a beat can still be unwrapped
+against a minimum popped in those cycles.
 
 Under SP the wide rank is {*k*, round}, and ``last_round[q]`` is set to round at
 the commit of every accepted beat. Under WFQ ``last_finish[q]`` is set to *w* at
@@ -480,7 +492,8 @@ with SLVERR. A read of an unmapped offset returns zero with SLVERR. A write to
 a read-only register is ignored and answered with OKAY. Bits outside a field
 are ignored on write and read as zero. Per-queue registers are reached through
 QSEL, which holds all 32 bits written. When QSEL is 16,384 or more, a per-queue
-access is answered with SLVERR, and a read of it returns zero.
+access is answered with SLVERR, and a read of it returns zero. Every other
+access, a refused POLICY write or enable included, is answered with OKAY.
 
 10.2 Global registers
 ---------------------
@@ -520,12 +533,11 @@ and gives the version in its lower half, so this release reads 0x0101 there
 CREDIT_BAL, WINDOW_BASE, FREE_COUNT, TREE_COUNT) and counters return a value
 that they held at some cycle between the read address handshake and the read
 response. QUEUE_COUNT resets to, and is capped at, the number of queues of the
-build (16,384, or 8 in the small build). Pop counters count at the pop
-decision, before the descriptor reaches the output FIFO. A POLICY write is
-accepted only while STATUS.DRAINED is 1. Otherwise it is ignored and sets
-ERROR.POLICY. Values outside the five policies are ignored in the same way.
-When a refusal and a write of one to its ERROR bit fall in the same cycle, the
-bit stays set.
+build (16,384). Pop counters count at the pop decision, before the descriptor
+reaches the output FIFO. A POLICY write is accepted only while STATUS.DRAINED
+is 1. Otherwise it is ignored and sets ERROR.POLICY. Values outside the five
+policies are ignored in the same way. When a refusal and a write of one to its
+ERROR bit fall in the same cycle, the bit stays set.
 
 10.3 Per-queue registers
 ------------------------
@@ -557,10 +569,12 @@ A read of QCTRL, QCOST, QBUDGET, QCAP or QDEPTH, or a write of one of the
 first four, takes one enqueue slot. ``s_enq_tready`` is low for one cycle and
 the access travels the enqueue pipeline in that slot, reading in the same
 stage as a beat and writing at the commit. Its response follows its commit
-within 4 cycles, so its latency is bounded under full traffic. A deferred
-enable takes an enqueue slot in the same way. QDROPS and QPOPS are read from a
-copy of the counters and take no slot. A counter read includes every event
-that occurred before its read address handshake.
+within 4 cycles, so its latency is bounded under full traffic. A per-queue
+read and a per-queue write in flight together take their slots one after the
+other, in either order. A deferred enable takes an enqueue slot in the same
+way. QDROPS and QPOPS are read from a copy of the counters and take no slot. A
+counter read includes every event that occurred before its read address
+handshake.
 
 10.5 Drain and policy change
 ----------------------------
