@@ -372,6 +372,38 @@ rv2_host_empty_window       both   Under HOST with CREDIT_LIMIT at 1, one
 rv2_host_window_control     both   The same with the second beat 4 cycles
                                    behind, after the first PUSH has set the
                                    window in force.
+rv3_host_burst_backlog      both   Under HOST with pops held as in
+                                   rv2_host_empty_window, queue 1 commits host
+                                   ranks 0x0000, 0x6000 and 0xC000 and queue 2
+                                   a head arrival at 0x2000 in consecutive
+                                   cycles. The beats must leave as queue 1
+                                   0x0000, queue 2 0x2000, queue 1 0x6000 and
+                                   queue 1 0xE001 (0xFFFF_C000 clamped LOW),
+                                   with one clamp counted. Then head arrivals
+                                   of queues 1 to 4 at 0x0000, 0x7000, 0xE000
+                                   and 0x1000 must leave as queue 3 0xF001
+                                   (0xFFFF_E000 clamped LOW), queue 1 0x0000,
+                                   queue 4 0x1000 and queue 2 0x7000, with one
+                                   clamp counted.
+rv4_host_refused_beat       both   With pops held and the tree empty, queue 1
+                                   is accepted at 0x0000, queue 5 (QCAP 0) is
+                                   refused QUEUE_FULL at 0x9000 and queue 2
+                                   follows at 0x7000 in consecutive cycles.
+                                   Queue 1 must leave with 0x0000 and then
+                                   queue 2 with 0x7000, and CNT_CLAMPS must
+                                   hold.
+rv5_host_after_last_pop     both   Queue 1 holds the only entry (0x0000), and
+                                   one credit lets its pop fall in cycle *p*.
+                                   Three resets, each with queue 2 at 0x7FF0
+                                   committed in *p* + 1: queue 3 at 0x8010 in
+                                   *p* + 2 must leave first as 0xFFF1 with one
+                                   clamp, queue 3 at 0x8010 in *p* + 3 must
+                                   leave last unclamped, and queue 2 at 0x9000
+                                   in *p* + 2 with queue 3 at 0x1000 in *p* +
+                                   3 must leave as queue 3 0x1000, queue 2
+                                   0x7FF0 and queue 2 0xFFF1 with one clamp.
+                                   Fails when the pop or a commit misses its
+                                   planned cycle.
 =========================== ====== =============================================
 
 The class windows of SP are not driven at rounds 2^28 away. A round of a

@@ -121,7 +121,8 @@ void Model::reset(uint64_t cycle) {
   window_history_.fill(Window());
   arrivals_.clear();
   pipeline_.clear();
-  last_wide_ = 0;
+  host_ref_          = HostReference();
+  host_ref_.last_set = cycle;
   walks_.clear();
   walker_free_at_ = 0;
   recent_frees_.clear();
@@ -283,6 +284,7 @@ void Model::begin_cycle(uint64_t cycle) {
   pop_now_                                         = false;
   live_units_now_                                  = 0;
   speculated                                       = false;
+  if (!window_during(cycle - 1).empty) host_ref_.last_set = cycle - 1;
 }
 
 void Model::enq_accept(uint64_t data, uint64_t time_ns) {
@@ -647,9 +649,13 @@ uint32_t Model::rank_of(const EnqFields &beat, uint64_t time_ns, bool head_pre, 
     case POL_EDF: return uint32_t(time_ns >> 6) + s.budget;
     case POL_SRPT: return units_of(beat.length);
     default: {
-      // An empty window in force carries no frame, so the newest committed
-      // rank stands in for it
-      uint32_t ref = w.empty ? last_wide_ : w.base;
+      // An empty window in force carries no frame. The first head_pre beat
+      // since it emptied stands in, because it opens the next window.
+      uint32_t ref = w.base;
+      if (w.empty) {
+        bool fresh = host_ref_.have_first && host_ref_.first_cycle > host_ref_.last_set;
+        ref        = fresh ? host_ref_.first : host_ref_.newest;
+      }
       return ref + uint32_t(sdiff16(beat.host_rank, ref & 0xFFFF));
     }
   }
@@ -1178,7 +1184,14 @@ void Model::process_commit() {
   d.commit_cycle = cycle_;
   d.index        = -1;
   d.wide         = rank_of(f, beat.time_ns, head_pre, q, window_during(cycle_ - 1));
-  last_wide_     = d.wide;
+  if (head_pre) {
+    host_ref_.newest = d.wide;
+    if (!host_ref_.have_first || host_ref_.first_cycle <= host_ref_.last_set) {
+      host_ref_.first       = d.wide;
+      host_ref_.first_cycle = cycle_;
+      host_ref_.have_first  = true;
+    }
+  }
   bool head_arrival = s.fifo.empty();
   s.fifo.push_back(d);
   s.backlog_units += d.units;

@@ -593,7 +593,15 @@ private:
 
   std::deque<HeadArrival> arrivals_;
   std::deque<PendingBeat> pipeline_;
-  uint32_t last_wide_ = 0;
+  // HOST unwrap reference while the window is empty in force
+  struct HostReference {
+    uint32_t newest      = 0;
+    uint32_t first       = 0;
+    uint64_t first_cycle = 0;
+    bool     have_first  = false;
+    uint64_t last_set    = 0;
+  };
+  HostReference host_ref_;
   std::deque<PendingWalk> walks_;
   uint64_t walker_free_at_ = 0;
   std::deque<std::pair<uint64_t, uint32_t>> recent_frees_;

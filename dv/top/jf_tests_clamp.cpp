@@ -1021,4 +1021,227 @@ JF_TEST(rv2_host_empty_window) {
 // PUSH has set the window in force
 JF_TEST(rv2_host_window_control) { host_unwrap_case(h, 4, false); }
 
+// ============================================================================
+// HOST unwrap reference across bursts, refusals and the last pop
+// ============================================================================
+
+namespace {
+
+struct HostBeat {
+  uint32_t queue;
+  uint32_t rank;
+};
+
+struct Leaving {
+  uint32_t queue;
+  uint32_t key;
+};
+
+// Reset under HOST with CREDIT_LIMIT at 1 and the one credit spent on a
+// beat of queue 0 at host rank 0, so the tree is empty, pops are held and the
+// newest head_pre wide rank is 0
+void hold_pops(Harness &h, const char *what) {
+  h.reset(4, false);
+  h.model().record_inserts = true;
+  h.knobs.mac_mode         = MAC_NONE;
+  h.write_quiet(REG_CREDIT_LIMIT, 1);
+  h.send(0, 1, 0);
+  h.settle(2000);
+  h.run(8);
+  if (credit_balance(h) != 0) h.fail("%s: CREDIT_BAL is not 0 after the first pop", what);
+  h.dequeued.clear();
+  h.record_dequeued = true;
+}
+
+// Beats accepted in consecutive cycles, returning the first acceptance cycle
+uint64_t send_burst(Harness &h, const std::vector<HostBeat> &beats, const char *what) {
+  std::vector<uint32_t> handles;
+  for (const HostBeat &beat : beats) handles.push_back(h.send(beat.queue, 64, beat.rank));
+  std::vector<uint64_t> accepts;
+  for (int i = 0; i < 100 && accepts.size() < beats.size(); i++) {
+    h.tick();
+    if (h.enq_fired_now) accepts.push_back(h.cycle - 1);
+  }
+  bool consecutive = accepts.size() == beats.size();
+  for (size_t i = 1; consecutive && i < accepts.size(); i++)
+    consecutive = accepts[i] == accepts[0] + i;
+  if (!consecutive) {
+    h.fail("%s: %zu beats were not accepted in consecutive cycles", what, beats.size());
+    return 0;
+  }
+  return accepts[0];
+}
+
+// The window must still be empty in force during the cycle before a commit
+void expect_empty_for(Harness &h, uint32_t opener, size_t from, uint64_t commit,
+                      const char *what) {
+  const Model::InsertRecord *push = find_insert(h, opener, OP_PUSH, from);
+  if (!push)
+    h.fail("%s: the head arrival of queue %u was not pushed", what, opener);
+  else if (push->cycle + 1 < commit)
+    h.fail("%s: queue %u was pushed in cycle %llu, so the window is set in force for the "
+           "commit in cycle %llu and the case loses its point",
+           what, opener, (unsigned long long)push->cycle, (unsigned long long)commit);
+}
+
+// Releases the held pops and checks the beats that left since hold_pops and
+// the clamps counted since clamps_before
+void expect_leaving(Harness &h, const std::vector<Leaving> &expected, uint32_t clamps_before,
+                    uint32_t clamps_added, const char *what) {
+  restore_credits(h);
+  h.settle(8000);
+  h.record_dequeued = false;
+  bool match        = h.dequeued.size() == expected.size();
+  for (size_t i = 0; match && i < expected.size(); i++)
+    match = h.dequeued[i].queue == expected[i].queue && h.dequeued[i].key == expected[i].key;
+  std::string seen;
+  std::string wanted;
+  char item[32];
+  for (const DeqFields &f : h.dequeued) {
+    snprintf(item, sizeof(item), " %u:%04x", f.queue, f.key);
+    seen += item;
+  }
+  for (const Leaving &l : expected) {
+    snprintf(item, sizeof(item), " %u:%04x", l.queue, l.key);
+    wanted += item;
+  }
+  printf("INFO %s: dequeued (queue:key)%s\n", what, seen.c_str());
+  if (!match) h.fail("%s: dequeued%s, expected%s", what, seen.c_str(), wanted.c_str());
+
+  uint32_t clamps = h.read(REG_CNT_CLAMPS);
+  if (clamps != clamps_before + clamps_added)
+    h.fail("%s: CNT_CLAMPS moved from %u to %u, expected %u more", what, clamps_before, clamps,
+           clamps_added);
+  expect_clamp_count(h, what);
+}
+
+}  // namespace
+
+// Queue 1 commits host ranks 0x0000, 0x6000 and 0xC000 and queue 2 a head
+// arrival at 0x2000 in consecutive cycles, all behind an empty window. Every
+// beat unwraps against queue 1's head, so 0xC000 is 0xFFFF_C000 and is
+// clamped LOW to 0xFFFF_E001 when it refills behind 0x6000. Then head
+// arrivals alone at 0x0000, 0x7000, 0xE000 and 0x1000, where 0xE000 unwraps
+// to 0xFFFF_E000 and is clamped LOW to 0xFFFF_F001 behind 0x7000.
+JF_TEST(rv3_host_burst_backlog) {
+  const char *what = "backlogged burst";
+  hold_pops(h, what);
+  uint32_t clamps = h.read(REG_CNT_CLAMPS);
+  size_t   from   = h.model().insert_log.size();
+  uint64_t first  = send_burst(h, {{1, 0x0000}, {1, 0x6000}, {1, 0xC000}, {2, 0x2000}}, what);
+  commit_sent(h);
+  h.run(8);
+  expect_empty_for(h, 1, from, first + 3 + COMMIT_DELAY, what);
+  expect_leaving(h, {{1, 0x0000}, {2, 0x2000}, {1, 0x6000}, {1, 0xE001}}, clamps, 1, what);
+
+  what = "head arrivals";
+  hold_pops(h, what);
+  clamps = h.read(REG_CNT_CLAMPS);
+  from   = h.model().insert_log.size();
+  first  = send_burst(h, {{1, 0x0000}, {2, 0x7000}, {3, 0xE000}, {4, 0x1000}}, what);
+  commit_sent(h);
+  h.run(8);
+  expect_empty_for(h, 1, from, first + 3 + COMMIT_DELAY, what);
+  expect_leaving(h, {{3, 0xF001}, {1, 0x0000}, {4, 0x1000}, {2, 0x7000}}, clamps, 1, what);
+}
+
+// With the tree empty, queue 1 is accepted at 0x0000, queue 5 (QCAP 0) is
+// refused at 0x9000 and queue 2 follows at 0x7000 in consecutive cycles. The
+// refused beat is no reference, so queue 2 unwraps against queue 1 and
+// enters unclamped.
+JF_TEST(rv4_host_refused_beat) {
+  const char *what = "refused beat";
+  hold_pops(h, what);
+  h.qwrite(5, REG_QCAP, 0);
+  uint32_t clamps = h.read(REG_CNT_CLAMPS);
+  uint32_t full   = h.read(REG_CNT_QFULL);
+  size_t   from   = h.model().insert_log.size();
+  uint64_t first  = send_burst(h, {{1, 0x0000}, {5, 0x9000}, {2, 0x7000}}, what);
+  commit_sent(h);
+  h.run(8);
+  expect_empty_for(h, 1, from, first + 2 + COMMIT_DELAY, what);
+  if (h.read(REG_CNT_QFULL) != full + 1) h.fail("%s: queue 5 was not refused QUEUE_FULL", what);
+  expect_leaving(h, {{1, 0x0000}, {2, 0x7000}}, clamps, 0, what);
+}
+
+namespace {
+
+struct LatePhase {
+  const char           *name;
+  std::vector<HostBeat> beats;
+  std::vector<uint64_t> commits;
+  std::vector<Leaving>  leaving;
+  uint32_t              clamps;
+};
+
+// Queue 1 holds the only entry, key 0x0000, and one credit released for it
+// lets its pop be decided in cycle p. The beats commit at p plus the offsets
+// of the phase.
+void last_pop_phase(Harness &h, const LatePhase &phase) {
+  const char *what = phase.name;
+  hold_pops(h, what);
+  Latency latency = measure_latency(h, 0);
+  h.send(1, 64, 0x0000);
+  commit_sent(h);
+  h.run(8);
+  uint32_t clamps = h.read(REG_CNT_CLAMPS);
+  h.dequeued.clear();
+
+  uint64_t pop          = h.cycle + 40;
+  uint64_t credit_cycle = pop - uint64_t(latency.release);
+  uint64_t pops         = h.model().live_pops_total;
+  std::vector<uint32_t> handles(phase.beats.size(), 0);
+  std::vector<uint64_t> accepts(phase.beats.size(), 0);
+  while (h.cycle < pop + 30) {
+    if (h.cycle == credit_cycle) h.mac_return(1);
+    for (size_t i = 0; i < phase.beats.size(); i++)
+      if (h.cycle + COMMIT_DELAY == pop + phase.commits[i])
+        handles[i] = h.send(phase.beats[i].queue, 64, phase.beats[i].rank);
+    h.tick();
+    for (size_t i = 0; i < phase.beats.size(); i++)
+      if (h.enq_fired_now && handles[i] && handle_fired(h) == handles[i]) accepts[i] = h.cycle - 1;
+  }
+
+  if (h.model().live_pops_total != pops + 1 || h.model().last_pop_cycle != pop)
+    h.fail("%s: the pop of queue 1 was decided in cycle %llu, planned %llu", what,
+           (unsigned long long)h.model().last_pop_cycle, (unsigned long long)pop);
+  for (size_t i = 0; i < phase.beats.size(); i++)
+    if (accepts[i] + COMMIT_DELAY != pop + phase.commits[i])
+      h.fail("%s: the beat of queue %u committed in cycle %llu, planned p + %llu = %llu", what,
+             phase.beats[i].queue, (unsigned long long)(accepts[i] + COMMIT_DELAY),
+             (unsigned long long)phase.commits[i], (unsigned long long)(pop + phase.commits[i]));
+  expect_leaving(h, phase.leaving, clamps, phase.clamps, what);
+}
+
+}  // namespace
+
+// Head arrivals behind the pop of the last entry (key 0x0000, decided in
+// cycle p). Queue 2 commits 0x7FF0 in p + 1 against base 0. In p + 2 the
+// window in force still holds the popped entry, so 0x8010 unwraps against
+// base 0 to 0xFFFF_8010 and is clamped LOW to 0xFFFF_FFF1 behind 0x7FF0. In
+// p + 3 the window is empty in force and no head_pre beat has committed
+// since p + 1, the last cycle in which it was set, so the newest head_pre
+// beat (0x7FF0) is the reference. 0x8010 then enters unclamped, and so does
+// 0x1000 behind a backlogged beat of queue 2 at 0x9000, which is itself
+// unwrapped against base 0 to 0xFFFF_9000 and clamped LOW when it refills.
+JF_TEST(rv5_host_after_last_pop) {
+  const std::vector<LatePhase> phases = {
+      {"lag in p + 2",
+       {{2, 0x7FF0}, {3, 0x8010}},
+       {1, 2},
+       {{1, 0x0000}, {3, 0xFFF1}, {2, 0x7FF0}},
+       1},
+      {"newest head_pre in p + 3",
+       {{2, 0x7FF0}, {3, 0x8010}},
+       {1, 3},
+       {{1, 0x0000}, {2, 0x7FF0}, {3, 0x8010}},
+       0},
+      {"newest head_pre behind a backlogged beat",
+       {{2, 0x7FF0}, {2, 0x9000}, {3, 0x1000}},
+       {1, 2, 3},
+       {{1, 0x0000}, {3, 0x1000}, {2, 0x7FF0}, {2, 0xFFF1}},
+       1}};
+  for (const LatePhase &phase : phases) last_pop_phase(h, phase);
+}
+
 }  // namespace jf

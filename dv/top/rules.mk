@@ -58,7 +58,8 @@ TOP_SMALL_TESTS := corner_enq_last_pop corner_push_replace corner_key_wrap corne
                    pp1_srpt_link_before_pop pp2_enq_beside_other_pop pp3_srpt_same_queue_pops \
                    pp4_srpt_stale_replace pp5_srpt_flush_root pp6_srpt_policy_change \
                    cl1_sp_class_refill cl2_sp_late_link cl3_refill_key_wrap cl4_clamp_counter \
-                   rv1_window_lag_global rv2_host_empty_window rv2_host_window_control
+                   rv1_window_lag_global rv2_host_empty_window rv2_host_window_control \
+                   rv3_host_burst_backlog rv4_host_refused_beat rv5_host_after_last_pop
 TOP_SMALL_RANDOM := rand_host rand_sp rand_wfq rand_edf rand_srpt rand_mix
 TOP_FULL_TESTS  := corner_all_queues corner_push_replace_full dr08_walker_progress \
                    dr11_srpt_saturation sr2_wfq_alternate sr5_sp_subtree_rate \
@@ -68,7 +69,8 @@ TOP_FULL_TESTS  := corner_all_queues corner_push_replace_full dr08_walker_progre
                    rate_every_cycle_all rate_lone_every_third rate_new_queue_every_second \
                    visibility_two_cycles pp1_srpt_link_before_pop pp3_srpt_same_queue_pops \
                    cl1_sp_class_refill cl2_sp_late_link cl3_refill_key_wrap cl4_clamp_counter \
-                   rv2_host_empty_window rv2_host_window_control
+                   rv2_host_empty_window rv2_host_window_control rv3_host_burst_backlog \
+                   rv4_host_refused_beat rv5_host_after_last_pop
 
 $(foreach t,$(TOP_SMALL_TESTS),$(eval $(call top_test,$(t),small,1,300)))
 $(foreach t,$(TOP_SMALL_RANDOM),$(foreach s,1 2 3,$(eval $(call top_test,$(t),small,$(s),300))))
