@@ -394,16 +394,21 @@ rv4_host_refused_beat       both   With pops held and the tree empty, queue 1
                                    hold.
 rv5_host_after_last_pop     both   Queue 1 holds the only entry (0x0000), and
                                    one credit lets its pop fall in cycle *p*.
-                                   Three resets, each with queue 2 at 0x7FF0
-                                   committed in *p* + 1: queue 3 at 0x8010 in
+                                   Five resets. With queue 2 at 0x7FF0
+                                   committed in *p* + 1, queue 3 at 0x8010 in
                                    *p* + 2 must leave first as 0xFFF1 with one
                                    clamp, queue 3 at 0x8010 in *p* + 3 must
                                    leave last unclamped, and queue 2 at 0x9000
                                    in *p* + 2 with queue 3 at 0x1000 in *p* +
                                    3 must leave as queue 3 0x1000, queue 2
                                    0x7FF0 and queue 2 0xFFF1 with one clamp.
-                                   Fails when the pop or a commit misses its
-                                   planned cycle.
+                                   Queues 2, 3 and 4 at 0x0000, 0x7000 and
+                                   0xE000 in *p* + 1, *p* + 3 and *p* + 4 must
+                                   leave as queue 4 0xF001, queue 2 and queue
+                                   3 with one clamp. Queue 1 at 0x7000 in *p*
+                                   and queue 2 at 0xE000 in *p* + 3 must leave
+                                   in that order unclamped. Fails when the pop
+                                   or a commit misses its planned cycle.
 =========================== ====== =============================================
 
 The class windows of SP are not driven at rounds 2^28 away. A round of a

@@ -121,8 +121,7 @@ void Model::reset(uint64_t cycle) {
   window_history_.fill(Window());
   arrivals_.clear();
   pipeline_.clear();
-  host_ref_          = HostReference();
-  host_ref_.last_set = cycle;
+  arrivals_entered_.fill({UINT64_MAX, 0});
   walks_.clear();
   walker_free_at_ = 0;
   recent_frees_.clear();
@@ -284,7 +283,6 @@ void Model::begin_cycle(uint64_t cycle) {
   pop_now_                                         = false;
   live_units_now_                                  = 0;
   speculated                                       = false;
-  if (!window_during(cycle - 1).empty) host_ref_.last_set = cycle - 1;
 }
 
 void Model::enq_accept(uint64_t data, uint64_t time_ns) {
@@ -649,12 +647,20 @@ uint32_t Model::rank_of(const EnqFields &beat, uint64_t time_ns, bool head_pre, 
     case POL_EDF: return uint32_t(time_ns >> 6) + s.budget;
     case POL_SRPT: return units_of(beat.length);
     default: {
-      // An empty window in force carries no frame. The first head_pre beat
-      // since it emptied stands in, because it opens the next window.
+      // An empty window in force carries no frame. The oldest head arrival
+      // that had not entered the tree by cycle c - 2 opens the next window,
+      // so it stands in.
       uint32_t ref = w.base;
       if (w.empty) {
-        bool fresh = host_ref_.have_first && host_ref_.first_cycle > host_ref_.last_set;
-        ref        = fresh ? host_ref_.first : host_ref_.newest;
+        bool found = false;
+        for (const auto &entered : arrivals_entered_) {
+          if (entered.first != UINT64_MAX && entered.first + 1 >= cycle_) {
+            ref   = entered.second;
+            found = true;
+            break;
+          }
+        }
+        if (!found && !arrivals_.empty()) ref = arrivals_.front().wide;
       }
       return ref + uint32_t(sdiff16(beat.host_rank, ref & 0xFFFF));
     }
@@ -857,6 +863,8 @@ void Model::process_tree_op() {
       }
       arrivals_by_gen_[arrival.queue * 4 + arrival.gen]--;
       touched_.push_back(arrival.queue);
+      arrivals_entered_[0] = arrivals_entered_[1];
+      arrivals_entered_[1] = {cycle_, arrival.wide};
       arrivals_.pop_front();
       took_arrival = true;
       if (kind == OP_REPLACE) note("op_replace_arrival");
@@ -1184,14 +1192,6 @@ void Model::process_commit() {
   d.commit_cycle = cycle_;
   d.index        = -1;
   d.wide         = rank_of(f, beat.time_ns, head_pre, q, window_during(cycle_ - 1));
-  if (head_pre) {
-    host_ref_.newest = d.wide;
-    if (!host_ref_.have_first || host_ref_.first_cycle <= host_ref_.last_set) {
-      host_ref_.first       = d.wide;
-      host_ref_.first_cycle = cycle_;
-      host_ref_.have_first  = true;
-    }
-  }
   bool head_arrival = s.fifo.empty();
   s.fifo.push_back(d);
   s.backlog_units += d.units;

@@ -593,15 +593,9 @@ private:
 
   std::deque<HeadArrival> arrivals_;
   std::deque<PendingBeat> pipeline_;
-  // HOST unwrap reference while the window is empty in force
-  struct HostReference {
-    uint32_t newest      = 0;
-    uint32_t first       = 0;
-    uint64_t first_cycle = 0;
-    bool     have_first  = false;
-    uint64_t last_set    = 0;
-  };
-  HostReference host_ref_;
+  // Wide ranks of the last two head arrivals that entered the tree, oldest
+  // first, with their insert cycles
+  std::array<std::pair<uint64_t, uint32_t>, 2> arrivals_entered_{};
   std::deque<PendingWalk> walks_;
   uint64_t walker_free_at_ = 0;
   std::deque<std::pair<uint64_t, uint32_t>> recent_frees_;

@@ -1218,12 +1218,13 @@ void last_pop_phase(Harness &h, const LatePhase &phase) {
 // Head arrivals behind the pop of the last entry (key 0x0000, decided in
 // cycle p). Queue 2 commits 0x7FF0 in p + 1 against base 0. In p + 2 the
 // window in force still holds the popped entry, so 0x8010 unwraps against
-// base 0 to 0xFFFF_8010 and is clamped LOW to 0xFFFF_FFF1 behind 0x7FF0. In
-// p + 3 the window is empty in force and no head_pre beat has committed
-// since p + 1, the last cycle in which it was set, so the newest head_pre
-// beat (0x7FF0) is the reference. 0x8010 then enters unclamped, and so does
-// 0x1000 behind a backlogged beat of queue 2 at 0x9000, which is itself
-// unwrapped against base 0 to 0xFFFF_9000 and clamped LOW when it refills.
+// base 0 to 0xFFFF_8010 and is clamped LOW to 0xFFFF_FFF1 behind 0x7FF0. From
+// p + 3 the window is empty in force and queue 2, which has not yet entered,
+// is the reference, so 0x8010 enters unclamped, and so does 0x1000 behind a
+// backlogged beat of queue 2 at 0x9000 (0xFFFF_9000 against base 0, clamped
+// LOW when it refills). The last two phases keep the head arrival that opens
+// the tree as the reference after it is pushed, and take it when it met the
+// pop of its queue's last descriptor, where head_pre is false.
 JF_TEST(rv5_host_after_last_pop) {
   const std::vector<LatePhase> phases = {
       {"lag in p + 2",
@@ -1231,16 +1232,26 @@ JF_TEST(rv5_host_after_last_pop) {
        {1, 2},
        {{1, 0x0000}, {3, 0xFFF1}, {2, 0x7FF0}},
        1},
-      {"newest head_pre in p + 3",
+      {"waiting head arrival in p + 3",
        {{2, 0x7FF0}, {3, 0x8010}},
        {1, 3},
        {{1, 0x0000}, {2, 0x7FF0}, {3, 0x8010}},
        0},
-      {"newest head_pre behind a backlogged beat",
+      {"waiting head arrival behind a backlogged beat",
        {{2, 0x7FF0}, {2, 0x9000}, {3, 0x1000}},
        {1, 2, 3},
        {{1, 0x0000}, {3, 0x1000}, {2, 0x7FF0}, {2, 0xFFF1}},
-       1}};
+       1},
+      {"opening head arrival pushed in p + 3",
+       {{2, 0x0000}, {3, 0x7000}, {4, 0xE000}},
+       {1, 3, 4},
+       {{1, 0x0000}, {4, 0xF001}, {2, 0x0000}, {3, 0x7000}},
+       1},
+      {"head arrival meeting the last pop",
+       {{1, 0x7000}, {2, 0xE000}},
+       {0, 3},
+       {{1, 0x0000}, {1, 0x7000}, {2, 0xE000}},
+       0}};
   for (const LatePhase &phase : phases) last_pop_phase(h, phase);
 }
 
