@@ -121,6 +121,7 @@ void Model::reset(uint64_t cycle) {
   window_history_.fill(Window());
   arrivals_.clear();
   pipeline_.clear();
+  arrivals_entered_.fill({UINT64_MAX, 0});
   walks_.clear();
   walker_free_at_ = 0;
   recent_frees_.clear();
@@ -645,7 +646,24 @@ uint32_t Model::rank_of(const EnqFields &beat, uint64_t time_ns, bool head_pre, 
     }
     case POL_EDF: return uint32_t(time_ns >> 6) + s.budget;
     case POL_SRPT: return units_of(beat.length);
-    default: return w.base + uint32_t(sdiff16(beat.host_rank, w.base & 0xFFFF));
+    default: {
+      // An empty window in force carries no frame. The oldest head arrival
+      // that had not entered the tree by cycle c - 2 opens the next window,
+      // so it stands in.
+      uint32_t ref = w.base;
+      if (w.empty) {
+        bool found = false;
+        for (const auto &entered : arrivals_entered_) {
+          if (entered.first != UINT64_MAX && entered.first + 1 >= cycle_) {
+            ref   = entered.second;
+            found = true;
+            break;
+          }
+        }
+        if (!found && !arrivals_.empty()) ref = arrivals_.front().wide;
+      }
+      return ref + uint32_t(sdiff16(beat.host_rank, ref & 0xFFFF));
+    }
   }
 }
 
@@ -845,6 +863,8 @@ void Model::process_tree_op() {
       }
       arrivals_by_gen_[arrival.queue * 4 + arrival.gen]--;
       touched_.push_back(arrival.queue);
+      arrivals_entered_[0] = arrivals_entered_[1];
+      arrivals_entered_[1] = {cycle_, arrival.wide};
       arrivals_.pop_front();
       took_arrival = true;
       if (kind == OP_REPLACE) note("op_replace_arrival");
@@ -989,6 +1009,7 @@ void Model::window_in_force() {
   const WindowOp &op = window_op_;
   force_             = window_;
   force_.count       = uint32_t(tree_.size());
+  force_.empty       = op.empty_start && !op.inserted;
   if (!op.inserted) return;
   if (!op.sp) {
     if (op.empty_start) {

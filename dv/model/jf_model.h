@@ -271,6 +271,7 @@ struct QueueState {
 struct Window {
   uint32_t base = 0;
   uint32_t high = 0;
+  bool     empty = true;
   std::array<uint32_t, 8> rb{};
   std::array<uint32_t, 8> rh{};
   std::array<uint32_t, 8> n{};
@@ -592,6 +593,9 @@ private:
 
   std::deque<HeadArrival> arrivals_;
   std::deque<PendingBeat> pipeline_;
+  // Wide ranks of the last two head arrivals that entered the tree, oldest
+  // first, with their insert cycles
+  std::array<std::pair<uint64_t, uint32_t>, 2> arrivals_entered_{};
   std::deque<PendingWalk> walks_;
   uint64_t walker_free_at_ = 0;
   std::deque<std::pair<uint64_t, uint32_t>> recent_frees_;
