@@ -305,32 +305,36 @@ observed op, so each op is taken in under the policy of its own cycle.
 ======================================
 
 Under HOST, a beat committed while the global window is empty in force is
-unwrapped against the first head arrival committed since the window became
-empty in force, or against the newest head arrival when none has committed
-since then, instead of against the base in force. The rank engine selects
-the reference in E3 by the registered empty state and forwards the head
-arrival in E4. The first form of the change, which took the newest committed
-rank of any beat, was reviewed by a reviewer who had no part in it and worked
-from the requirements and the interface specification. Finding 1 led to the
-rule as built, which was reviewed again in the same way (section 11).
+unwrapped against the oldest head arrival that has not yet entered the tree,
+instead of against the base in force, which after the tree empties still
+holds the frame of the last entry. The rank engine takes that head arrival
+from the push FIFO head register of the tracker, from its own E5 register or
+from the E4 commit, and picks by the registered empty state. The rule was
+reached in two steps. Its first form took the newest rank committed with
+ACCEPT and was reviewed by a reviewer who had no part in it and worked from
+the requirements and the interface specification. The findings are listed
+below. Finding 1 led to a second form, reviewed in the same way (section
+11), whose findings led to the rule as built. The original case is run by
+rv2_host_empty_window, with the second beat one, two and three cycles behind
+the first, and rv2_host_window_control with four.
 
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
 == ============================================ ======== ========================================== ===================================
-1  After reset under HOST, with pops held off   serious  While the window is empty in force, the    hu2_host_unwrap_burst
-   by credits, queue 1 commits host ranks                reference is the first head arrival
-   0x0000, 0x6000 and 0xC000 in consecutive              committed since it became empty in force,
-   cycles and queue 2 a head arrival of 0x2000           which opens the window, so a backlogged
-   in the next. Queue 2 is unwrapped against             rank never becomes the reference and the
-   0xC000, a backlogged rank outside the                 beats of a burst are unwrapped in the
-   window, to 0x0001_2000, and is clamped HIGH           frame that ``base_f`` takes when that
-   to key 0x7FFF and counted in CNT_CLAMPS.              entry enters.
+1  After reset under HOST, with pops held off   serious  The reference is a head arrival that has   rv3_host_burst_backlog
+   by credits, queue 1 commits host ranks                not yet entered the tree, which opens the  (both phases)
+   0x0000, 0x6000 and 0xC000 in consecutive              window, so a backlogged rank never becomes
+   cycles and queue 2 a head arrival of 0x2000           the reference and the beats of a burst are
+   in the next. Queue 2 is unwrapped against             unwrapped in the frame that ``base_f``
+   0xC000, a backlogged rank outside the                 takes when that entry enters.
+   window, to 0x0001_2000, and is clamped HIGH
+   to key 0x7FFF and counted in CNT_CLAMPS.
    The only live key is 0x0000, so 0x2000
    must enter unclamped, as it does one cycle
    later. Head arrivals alone drift in the
    same way (0x0000, 0x7000, 0xE000, then
    0x1000 is clamped HIGH from 0x0001_1000)
-2  The plan forwards the rank of the beat       minor    Only a head arrival committed with ACCEPT  hu3_host_unwrap_refused
+2  The plan forwards the rank of the beat       minor    Only a head arrival committed with ACCEPT  rv4_host_refused_beat
    committing in E4, and a refused beat also             is forwarded or kept as the reference. The
    commits there. With the tree empty, queue 1           sum for each reference is formed in E3 and
    accepted at 0x0000, queue 5 (QCAP 0)                  picked at the E4 register, so the E4
@@ -370,20 +374,20 @@ but keep all live keys within half the window of the minimum.
 11 Second review of the HOST unwrap reference
 =============================================
 
-The rule as built takes the reference of a HOST beat committed while the
-global window is empty in force from the first head arrival committed since
-the window became empty in force, or from the newest head arrival when none
-has. The rank engine keeps both in registers, forwards the head arrival in E4
-and picks by the registered empty state. A reviewer who had no part in the
-rule worked from the requirements and the interface specification, and found
-the faults listed below. In both cases the expected order follows from
+The second form of the rule took the reference of a HOST beat committed
+while the global window is empty in force from the first head arrival
+committed since the window became empty in force, or from the newest head
+arrival when none had. The rank engine was to keep both in registers,
+forward the head arrival in E4 and pick by the registered empty state. A
+reviewer who had no part in the rule worked from the requirements and the
+interface specification, and found the faults listed below. In both cases the expected order follows from
 comparing each key modulo 2^16 with the minimum when it enters.
 
 == ============================================ ======== ========================================== ===================================
 #  Failing case                                 Severity Fix                                        Covered by
 == ============================================ ======== ========================================== ===================================
-1  Queue 1 holds the only entry, key 0x0000,    serious  While the window is empty in force during  to be named
-   and its pop, decided in cycle p, uses the             c - 1, ref is the oldest head arrival
+1  Queue 1 holds the only entry, key 0x0000,    serious  While the window is empty in force during  rv5_host_after_last_pop (phase of
+   and its pop, decided in cycle p, uses the             c - 1, ref is the oldest head arrival      this finding)
    last credit. Head arrivals of queue 2 at              committed before c that has not entered
    0x0000, queue 3 at 0x7000 and queue 4 at              the tree before c - 1. The rank engine
    0xE000 commit in p + 1, p + 3 and p + 4. The          takes it from the push register of the
@@ -399,8 +403,8 @@ comparing each key modulo 2^16 with the minimum when it enters.
    pops first. Two head arrivals committed in p
    and p + 1 fail in the same way, the second
    as the newest
-2  Queue 1 holds the only entry, key 0x0000,    serious  Same fix as finding 1, because the E5 head to be named
-   for its only descriptor, and its pop,                 arrival waits in the push register when
+2  Queue 1 holds the only entry, key 0x0000,    serious  Same fix as finding 1, because the E5 head rv5_host_after_last_pop (phase of
+   for its only descriptor, and its pop,                 arrival waits in the push register when    this finding), rank_small
    decided in cycle p, uses the last credit.             the window is empty in force. A newest
    Its next beat, at 0x7000, commits in p, so            register kept instead must also take the
    it becomes a head arrival in E5 and opens             head arrivals of E5, and the E4 beat,
@@ -417,7 +421,7 @@ comparing each key modulo 2^16 with the minimum when it enters.
    clamped LOW to key 0xF001 and pops first
 == ============================================ ======== ========================================== ===================================
 
-The rule held for the original case, in which queue 0 drains and head
+The second form held for the original case, in which queue 0 drains and head
 arrivals at 32,000 and 33,000 commit one, two, three or four cycles apart. In
 each spacing 33,000 is unwrapped against 32,000, enters unclamped and pops
 second. It also held for the first two cases of section 10, for a head
