@@ -1112,7 +1112,9 @@ void Bench::host_burst_case(int lag) {
   directed_case("burst into an empty tree",
                 {host_beat(0, 1, rank_first, true), host_beat(1, 2, rank_second, true)},
                 {4, 4 + lag}, {}, lag + 12);
-  if (directed_ranks_[0] != rank_first) error("burst case first rank", directed_ranks_[0], rank_first);
+  if (directed_ranks_[0] != rank_first) {
+    error("burst case first rank", directed_ranks_[0], rank_first);
+  }
   if (directed_ranks_[1] != rank_second) {
     error("burst case second rank", directed_ranks_[1], rank_second);
   }
@@ -1133,7 +1135,9 @@ void Bench::review_unopened_case() {
   for (int i = 0; i < 4; i++) {
     if (directed_ranks_[i] != kRanks[i]) error("unopened case rank", directed_ranks_[i], kRanks[i]);
   }
-  if (directed_keys_[3] != 0xF001u) error("unopened case key of queue 4", directed_keys_[3], 0xF001u);
+  if (directed_keys_[3] != 0xF001u) {
+    error("unopened case key of queue 4", directed_keys_[3], 0xF001u);
+  }
   if (signed16(directed_keys_[2] - directed_keys_[1]) <= 0) {
     error("unopened case key of queue 3 not above queue 2", directed_keys_[2], directed_keys_[1]);
   }
