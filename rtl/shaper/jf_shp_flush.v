@@ -196,7 +196,8 @@ module jf_shp_flush (
   // A pass counts for a slot only when its start event comes 15 cycles or
   // more after the fill. By then every INSERT of the old generation that the
   // scheduler did not drop has issued ahead of the pass's first SCRUB, and
-  // every compare of that SCRUB has seen the slot.
+  // every compare of that SCRUB has seen the slot. A queue disabled empty
+  // owns no entry and has no INSERT on its way, so its slot is clean at once.
   integer s;
 
   always @(posedge clk or negedge rst_n) begin
@@ -221,7 +222,7 @@ module jf_shp_flush (
           slot_walked[s]  <= (qm_dis_count == {CW{1'b0}});
           slot_in_pass[s] <= 1'b0;
           slot_seen[s]    <= 1'b0;
-          slot_clean[s]   <= 1'b0;
+          slot_clean[s]   <= (qm_dis_count == {CW{1'b0}});
           slot_queue[s]   <= qm_dis_queue;
           slot_gen[s]     <= qm_dis_gen;
           slot_head[s]    <= qm_dis_head;

@@ -392,7 +392,9 @@ module jf_shp_sched (
   reg op_valid_q;
   reg [JF_SHP_OP_W-1:0] op_kind_q;
   reg [EW-1:0] op_entry_q;
-  reg last_extract_q;
+  reg [1:0] gap_turns_q;
+  reg [1:0] single_gaps_q;
+  reg gap_scrub_q;
   reg last_reinsert_q;
   reg [OUT_CREDIT_W-1:0] out_credit_q;
   reg [RI_CREDIT_W-1:0] ri_credit_q;
@@ -413,8 +415,23 @@ module jf_shp_sched (
 
   wire insert_waits = ha_cand_valid || ri_cand_valid;
   wire insert_recent = insert_taken || (recent_count_q != {RECENT_W{1'b0}});
-  wire extract_waits = !regs_pause && (out_credit_q != {OUT_CREDIT_W{1'b0}}) &&
-      (ri_credit_q != {RI_CREDIT_W{1'b0}}) && (pieo_any_elig || insert_recent);
+  wire extract_ready = !regs_pause && (out_credit_q != {OUT_CREDIT_W{1'b0}}) &&
+      (pieo_any_elig || insert_recent);
+  wire ri_credit_ok = (ri_credit_q != {RI_CREDIT_W{1'b0}});
+  wire extract_waits = extract_ready && ri_credit_ok;
+
+  // Gap budget. A gap is the run of turns between two EXTRACTs. While the
+  // reinsert credit is spent, every EXTRACT needs a reinsert first, so a head
+  // arrival or a SCRUB makes a gap of two turns. Such a gap is allowed only
+  // after three gaps of one turn, which keeps 28 gaps within 256 cycles.
+  wire gap_open = (gap_turns_q == 2'd0);
+  wire gap_full = (gap_turns_q == 2'd2);
+  wire double_ok = (single_gaps_q == 2'd3);
+  wire credit_short = extract_ready && !ri_credit_ok;
+  wire second_ok = !credit_short || (gap_open && double_ok);
+
+  // An INSERT may follow a SCRUB in the same gap when the budget allows
+  wire insert_after_scrub = gap_scrub_q && double_ok && !credit_short;
 
   // A due SCRUB goes into the slot behind an EXTRACT that followed an INSERT,
   // ahead of a second EXTRACT, or into a quiet list, and takes precedence
@@ -424,13 +441,22 @@ module jf_shp_sched (
   wire scrub_late = scrub_due && (scrub_late_count_q == SCRUB_LATE_COUNT);
   wire list_quiet = (quiet_count_q == QUIET_CYCLES);
 
-  wire scrub_fill = scrub_due && !insert_waits &&
+  // A late SCRUB waits for the first turn of a gap that the budget allows.
+  // While the credit is spent no slot is ever free, so a due SCRUB takes the
+  // budgeted gap at once, ahead of a head arrival.
+  wire scrub_late_go = scrub_late && (!extract_ready || (gap_open && (ri_credit_ok || double_ok)));
+  wire scrub_budget = scrub_due && credit_short && gap_open && double_ok;
+  wire scrub_fill = scrub_due && !insert_waits && second_ok &&
       ((extract_taken && insert_recent) || (list_quiet && !extract_waits));
+  wire pick_scrub = scrub_late_go || scrub_budget || scrub_fill;
 
-  wire pick_insert = !scrub_late && insert_waits && (!extract_waits || last_extract_q);
-  wire pick_extract = !scrub_late && !scrub_fill && extract_waits &&
-      (!insert_waits || !last_extract_q);
-  wire pick_reinsert = ri_cand_valid && (!ha_cand_valid || !last_reinsert_q);
+  // INSERTs and EXTRACTs alternate. Head arrivals and reinserts alternate
+  // too, except that a reinsert is forced where a head arrival would make a
+  // gap that the budget does not allow.
+  wire insert_turn = gap_open || insert_after_scrub;
+  wire pick_insert = !pick_scrub && insert_waits && (insert_turn || !extract_waits);
+  wire pick_extract = !pick_scrub && extract_waits && (!insert_turn || !insert_waits);
+  wire pick_reinsert = ri_cand_valid && (!ha_cand_valid || !last_reinsert_q || !second_ok);
 
   wire insert_stale = pick_reinsert ? ri_cand_stale : ha_cand_stale;
   wire [EW-1:0] insert_entry = pick_reinsert ? ri_cand_entry : ha_cand_entry;
@@ -438,7 +464,7 @@ module jf_shp_sched (
   assign ri_take = op_free && pick_insert && pick_reinsert;
   assign ha_take = op_free && pick_insert && !pick_reinsert;
 
-  wire load_scrub = op_free && (scrub_late || scrub_fill);
+  wire load_scrub = op_free && pick_scrub;
   wire load_insert = op_free && pick_insert && !insert_stale;
   wire load_extract = op_free && pick_extract;
   wire drop_insert = op_free && pick_insert && insert_stale;
@@ -473,16 +499,26 @@ module jf_shp_sched (
   assign sched_op_kind  = op_kind_q;
   assign sched_op_entry = op_entry_q;
 
-  // Turn order. A dropped INSERT counts as a turn.
+  // Turn order and gap budget. A dropped INSERT counts as a turn.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_extract_q  <= 1'b0;
+      gap_turns_q     <= 2'd0;
+      single_gaps_q   <= 2'd0;
+      gap_scrub_q     <= 1'b0;
       last_reinsert_q <= 1'b0;
     end else begin
+      if (op_free) begin
+        gap_scrub_q <= load_scrub && gap_open;
+      end
       if (load_extract) begin
-        last_extract_q <= 1'b1;
-      end else if (op_free && pick_insert) begin
-        last_extract_q <= 1'b0;
+        gap_turns_q <= 2'd0;
+        if (gap_full) begin
+          single_gaps_q <= 2'd0;
+        end else if (!double_ok) begin
+          single_gaps_q <= single_gaps_q + 2'd1;
+        end
+      end else if ((load_scrub || (op_free && pick_insert)) && !gap_full) begin
+        gap_turns_q <= gap_turns_q + 2'd1;
       end
       if (op_free && pick_insert) begin
         last_reinsert_q <= pick_reinsert;

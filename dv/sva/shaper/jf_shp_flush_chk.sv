@@ -41,6 +41,10 @@ module jf_shp_flush_chk (
   localparam integer FREE_W = SW + 1;
   localparam integer SUM_W  = CW + 4;
 
+  // A slot whose flush is over waits only for the recheck slots of the slots
+  // ahead of it, each granted within a few cycles
+  localparam integer END_WAIT = SLOTS * 8;
+
   input logic                clk;
   input logic                rst_n;
   input logic                qm_dis_valid;
@@ -113,6 +117,29 @@ module jf_shp_flush_chk (
     ) |-> $past(
         qm_dis_valid
     ));
+
+    // A flush over frees its slot without waiting for the list
+    logic [7:0] end_wait;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_wait <= '0;
+      end else if (!(flush_slot_valid[g] && slot_walked[g] && slot_clean[g])) begin
+        end_wait <= '0;
+      end else if (end_wait != '1) begin
+        end_wait <= end_wait + 8'd1;
+      end
+    end
+
+    a_end_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(end_wait) <= END_WAIT);
+
+    // A queue disabled empty has nothing in the list, so its flush ends with
+    // its walk
+    a_empty_flush_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      qm_dis_valid && qm_dis_count == '0 && !flush_slot_valid[g] && (flush_slot_valid & ((1 << g) - 1)) == ((1 << g) - 1)
+      |=> flush_slot_valid[g] && slot_walked[g] && slot_clean[g]);
 
     a_free_after_end :
     assert property (@(posedge clk) disable iff (!rst_n) !flush_slot_valid[g] && $past(

@@ -26,7 +26,15 @@ module jf_shp_sched_chk (
     out_credit_q,
     ri_credit_q,
     load_extract,
-    drop_insert
+    load_insert,
+    load_scrub,
+    drop_insert,
+    op_free,
+    extract_ready,
+    ha_cand_valid,
+    ri_cand_valid,
+    ha_take,
+    ri_take
 );
 
   `include "jf_shp_params.vh"
@@ -37,8 +45,20 @@ module jf_shp_sched_chk (
   localparam integer RI_AW      = JF_SHP_RI_FIFO_AW;
   localparam integer COUNT_W    = 32;
   localparam integer BUS_WAIT   = JF_SHP_OP_INTERVAL;
-  localparam integer SCRUB_LATE = 32 + 2 * JF_SHP_OP_INTERVAL;
+  localparam integer SCRUB_LATE = 32 + 3 * JF_SHP_OP_INTERVAL;
   localparam integer ROOM_LEVEL = JF_SHP_HA_FIFO_DEPTH - JF_SHP_HA_FIFO_FREE;
+
+  // Decision rates of the interface specification, section 6.4
+  localparam integer GAP_MAX     = 3 * JF_SHP_OP_INTERVAL;
+  localparam integer WINDOW      = 256;
+  localparam integer WINDOW_MIN  = 28;
+
+  // A head arrival's budgeted gap comes every 4 gaps of 9 turns, and a SCRUB
+  // due in a spent credit takes one. The small build's SCRUB period lets two
+  // SCRUBs take consecutive budgeted gaps.
+  localparam integer STEALS      = (JF_SHP_SCRUB_PERIOD < 128) ? 2 : 1;
+  localparam integer HA_RI_TURNS = 4 * (1 + STEALS);
+  localparam integer HA_WAIT     = 9 * JF_SHP_OP_INTERVAL * (1 + STEALS);
 
   input logic                            clk;
   input logic                            rst_n;
@@ -63,12 +83,21 @@ module jf_shp_sched_chk (
   input logic [JF_SHP_DEQ_FIFO_AW:0]     out_credit_q;
   input logic [JF_SHP_RI_FIFO_AW:0]      ri_credit_q;
   input logic                            load_extract;
+  input logic                            load_insert;
+  input logic                            load_scrub;
   input logic                            drop_insert;
+  input logic                            op_free;
+  input logic                            extract_ready;
+  input logic                            ha_cand_valid;
+  input logic                            ri_cand_valid;
+  input logic                            ha_take;
+  input logic                            ri_take;
   // verilog_format: on
 
   wire op_taken = sched_op_valid && pieo_op_ready;
   wire insert_taken = op_taken && sched_op_kind == JF_SHP_OP_INSERT;
   wire scrub_taken = op_taken && sched_op_kind == JF_SHP_OP_SCRUB;
+  wire extract_taken = op_taken && sched_op_kind == JF_SHP_OP_EXTRACT;
 
   // ==========================================================================
   // INSERT queues
@@ -151,6 +180,119 @@ module jf_shp_sched_chk (
     load_extract |-> out_credit_q != '0 && ri_credit_q != '0);
 
   // ==========================================================================
+  // Decision gaps and windows
+  // ==========================================================================
+
+  // Turns since the last EXTRACT, a dropped INSERT counting as one
+  logic [1:0] turns;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turns <= '0;
+    end else if (load_extract) begin
+      turns <= '0;
+    end else if ((load_insert || load_scrub || drop_insert) && turns != 2'd3) begin
+      turns <= turns + 2'd1;
+    end
+  end
+
+  a_no_third_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_free && extract_ready && ri_credit_q != '0 && turns >= 2'd2 |-> load_extract);
+
+  a_scrub_opens_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_scrub && extract_ready |-> turns == 2'd0);
+
+  a_reinsert_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_free && extract_ready && ri_credit_q == '0 && turns != 2'd0 && ri_cand_valid |-> ri_take);
+
+  // Cycles between EXTRACTs taken by the list while one was ready throughout
+  logic [7:0] since_extract;
+  logic       ready_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_extract <= '0;
+      ready_run     <= 1'b0;
+    end else if (extract_taken) begin
+      since_extract <= 8'd1;
+      ready_run     <= extract_ready;
+    end else begin
+      if (since_extract != '1) begin
+        since_extract <= since_extract + 8'd1;
+      end
+      ready_run <= ready_run && extract_ready;
+    end
+  end
+
+  a_extract_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ready_run && extract_ready |-> 32'(since_extract) <= GAP_MAX);
+
+  // EXTRACTs taken in the last WINDOW cycles, counted only in windows in
+  // which an EXTRACT was ready in every cycle
+  logic [WINDOW-1:0] taken_history;
+  logic [WINDOW-1:0] idle_history;
+  logic [8:0]        window_taken;
+  logic [8:0]        window_idle;
+  logic [8:0]        window_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_history <= '0;
+      idle_history  <= '0;
+      window_taken  <= '0;
+      window_idle   <= '0;
+      window_cycles <= '0;
+    end else begin
+      taken_history <= {taken_history[WINDOW-2:0], extract_taken};
+      idle_history  <= {idle_history[WINDOW-2:0], !extract_ready};
+      window_taken  <= window_taken + 9'(extract_taken) - 9'(taken_history[WINDOW-1]);
+      window_idle   <= window_idle + 9'(!extract_ready) - 9'(idle_history[WINDOW-1]);
+      if (32'(window_cycles) < WINDOW) begin
+        window_cycles <= window_cycles + 9'd1;
+      end
+    end
+  end
+
+  a_extract_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(window_cycles) == WINDOW && window_idle == '0 |-> 32'(window_taken) >= WINDOW_MIN);
+
+  // ==========================================================================
+  // Head-arrival share
+  // ==========================================================================
+
+  // Reinsert turns and cycles since a waiting head arrival last had a turn
+  logic [4:0] ha_passed;
+  logic [7:0] ha_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ha_passed <= '0;
+      ha_wait   <= '0;
+    end else if (!ha_cand_valid || ha_take) begin
+      ha_passed <= '0;
+      ha_wait   <= '0;
+    end else begin
+      if (ri_take && ha_passed != '1) begin
+        ha_passed <= ha_passed + 5'd1;
+      end
+      if (ha_wait != '1) begin
+        ha_wait <= ha_wait + 8'd1;
+      end
+    end
+  end
+
+  a_ha_share :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ha_passed) <= HA_RI_TURNS);
+
+  a_ha_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ha_wait) <= HA_WAIT);
+
+  // ==========================================================================
   // SCRUB period
   // ==========================================================================
 
@@ -221,5 +363,13 @@ bind jf_shp_sched jf_shp_sched_chk u_sched_chk (
     .out_credit_q        (out_credit_q),
     .ri_credit_q         (ri_credit_q),
     .load_extract        (load_extract),
-    .drop_insert         (drop_insert)
+    .load_insert         (load_insert),
+    .load_scrub          (load_scrub),
+    .drop_insert         (drop_insert),
+    .op_free             (op_free),
+    .extract_ready       (extract_ready),
+    .ha_cand_valid       (ha_cand_valid),
+    .ri_cand_valid       (ri_cand_valid),
+    .ha_take             (ha_take),
+    .ri_take             (ri_take)
 );
