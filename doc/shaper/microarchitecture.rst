@@ -124,21 +124,44 @@ P1.
 
 The scheduler queues head arrivals (32 entries) and reinserts (8 entries) and
 issues one op to the list whenever ``pieo_op_ready`` allows, from a registered
-op bus. The choice is made in this order.
+op bus. The ops issued between two EXTRACTs form a gap, and a waiting
+EXTRACT is issued after a gap of one op, or of two where the gap budget
+below allows it. A dropped INSERT counts as an op. The choice is made in this
+order.
 
-1. SCRUB when one is owed and has waited 32 cycles. A timer on a fixed
-   256-cycle grid owes one SCRUB per period.
-2. INSERT or EXTRACT, alternating while both wait. INSERTs alternate between
-   the two FIFOs while both hold entries. An owed SCRUB takes the slot behind
-   an EXTRACT that followed an INSERT within 4 cycles, in place of a second
-   EXTRACT, or a slot of a list that has taken no op for 16 cycles. Those
-   slots lie in the gap of a lone queue's loop, so the SCRUB delays neither
-   that loop nor a head arrival on an idle block.
-3. An EXTRACT waits while CONTROL.PAUSE is set, while the output FIFO or the
+1. SCRUB when one is owed and either it has waited 32 cycles and opens a gap
+   that may hold a second op, or no EXTRACT waits. A timer on a fixed
+   256-cycle grid owes one SCRUB per period. An owed SCRUB also takes the
+   slot behind an EXTRACT that followed an INSERT within 4 cycles, in place
+   of a second EXTRACT, or a slot of a list that has taken no op for 16
+   cycles. Those slots lie in the gap of a lone queue's loop, so the SCRUB
+   delays neither that loop nor a head arrival on an idle block. While the
+   reinsert credit is spent, an owed SCRUB takes the first gap of two that
+   the budget allows, ahead of a head arrival.
+2. INSERT at the start of a gap and EXTRACT after one op, while both wait.
+   An INSERT may follow a SCRUB in its gap when the budget allows a gap of
+   two.
+3. Head arrivals and reinserts alternate while both wait, except that a
+   reinsert is taken while the reinsert credit is spent and either the gap
+   already holds an op or the budget allows no gap of two.
+4. An EXTRACT waits while CONTROL.PAUSE is set, while the output FIFO or the
    reinsert FIFO has no credit, and while the list reports no eligible entry
    and no INSERT was issued in the last 4 cycles. The last rule lets an
    EXTRACT follow a lone INSERT directly. An EXTRACT that then finds nothing
    returns an empty result.
+
+A gap of two is allowed only after three gaps of one (``single_gaps_q``
+counts them up to 3 and clears on a gap of two that it allowed). A gap of
+one op takes 8 cycles and a gap of two takes 12, so any 28 gaps take at most
+21 x 8 + 7 x 12 = 252 cycles, which gives the decision rates of the
+interface specification (section 6.4). A gap of two that arose while no
+EXTRACT waited leaves the count alone. The budget binds only while the
+reinsert credit is spent: an EXTRACT then needs a reinsert INSERT first, so a
+head arrival or a SCRUB in its gap makes the gap two ops long. Head arrivals
+then get one INSERT turn in five, a gap of two every 36 cycles, less the gaps
+that SCRUBs take. No order of ops can give them more while every EXTRACT
+reinserts and 28 EXTRACTs are made in 256 cycles, because those EXTRACTs,
+their reinserts and the SCRUB take 57 of the 64 slots.
 
 Every EXTRACT takes one output credit and one reinsert credit. The output
 credit returns when the beat leaves ``m_deq``, or at once for an empty or
@@ -296,6 +319,14 @@ slot then sends the recheck to the queue manager and frees when the queue
 manager takes it. The table is exported from registers to the list, the
 scheduler and the queue manager.
 
+A slot filled by the disable of an empty queue (``qm_dis_count`` of 0) needs
+no pass and is marked clean at the fill. Every entry of a queue, and every
+head arrival or reinsert on its way to the list, carries a descriptor that
+stays counted until the pop of its EXTRACT commits at *s* + 6, and a pop
+that empties the queue makes no reinsert, so an empty queue owns no entry of
+its generation anywhere. Entries of older generations are gone, because the
+queue was enabled again only after their flush ended.
+
 The walker returns the descriptors of one slot at a time to the free list
 from both ends of the list: forward through the next words from the head,
 and backward through the previous words from the tail. Each chain has a
@@ -445,6 +476,22 @@ INSERT in S0, EXTRACT in S0                    *a* + 9, *a* + 13
 pop commit, beat on m_deq                      *a* + 19, *a* + 21
 ============================================== =========================
 
+The head-arrival bound of the interface specification (section 6.2) is
+reached as follows. ``s_enq_tready`` in cycle *a* needs at most 20 entries in
+the head-arrival FIFO and head register at the start of *a* - 1, and at most 8
+beats accepted from *a* - 8 to *a* - 1 reach the FIFO first, so the head
+arrival that reaches the scheduler in *a* + 7 has at most 28 entries ahead of
+it. The head of the FIFO gets a turn at least every 36 cycles, plus 36 cycles
+for each SCRUB that takes a gap of two in between. SCRUBs are owed 256 cycles
+apart and taken within 44 cycles, so at most 6 of them fall within the wait.
+The turn of the head arrival therefore comes by
+*a* + 7 + 29 x 36 + 6 x 36 = *a* + 1,267, its S0 by *a* + 1,271, and it is
+visible from *a* + 1,275. In the small build a SCRUB is owed every 64 cycles,
+up to 41 of them fall within the wait, and the bound is *a* + 2,535. A
+reinsert is taken at every turn but the first op of a gap of two while the
+credit is spent, and at every second INSERT turn otherwise, which keeps it
+within *s* + 144.
+
 9 Storage
 =========
 
@@ -496,6 +543,11 @@ given.
   so no read bypass is needed.
 * The walker runs from both ends of the list through next and previous
   words, so a registered chase still returns one entry per cycle.
+* The scheduler budgets gaps of two ops between EXTRACTs instead of plain
+  alternation of head arrivals and reinserts. With every EXTRACT reinserting
+  and head arrivals waiting, alternation gives gaps of up to 16 cycles and 21
+  decisions in 256 cycles. The budget holds the decision rates, and head
+  arrivals wait longer in that state instead.
 * The head payload is read in the queue manager's pop slot, which owns the
   store, so no RAM port crosses units. The dequeue unit keeps the output FIFO
   and the stream.

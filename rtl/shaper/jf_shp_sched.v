@@ -420,39 +420,35 @@ module jf_shp_sched (
   wire ri_credit_ok = (ri_credit_q != {RI_CREDIT_W{1'b0}});
   wire extract_waits = extract_ready && ri_credit_ok;
 
-  // Gap budget. A gap is the run of turns between two EXTRACTs. While the
-  // reinsert credit is spent, every EXTRACT needs a reinsert first, so a head
-  // arrival or a SCRUB makes a gap of two turns. Such a gap is allowed only
-  // after three gaps of one turn, which keeps 28 gaps within 256 cycles.
+  // Gap budget. The turns between two EXTRACTs form a gap. While the
+  // reinsert credit is spent an EXTRACT must wait for a reinsert, so a head
+  // arrival or a SCRUB makes its gap two turns long. A gap of two is allowed
+  // only after three gaps of one, which keeps 28 EXTRACTs within 252 cycles.
   wire gap_open = (gap_turns_q == 2'd0);
   wire gap_full = (gap_turns_q == 2'd2);
   wire double_ok = (single_gaps_q == 2'd3);
   wire credit_short = extract_ready && !ri_credit_ok;
   wire second_ok = !credit_short || (gap_open && double_ok);
-
-  // An INSERT may follow a SCRUB in the same gap when the budget allows
   wire insert_after_scrub = gap_scrub_q && double_ok && !credit_short;
 
-  // A due SCRUB goes into the slot behind an EXTRACT that followed an INSERT,
-  // ahead of a second EXTRACT, or into a quiet list, and takes precedence
-  // only after SCRUB_GRACE cycles. Taken anywhere else it would push the
-  // INSERT of a lone queue's loop, or of an idle block's head arrival, back
-  // by up to 4 cycles.
+  // A due SCRUB fills the slot behind an EXTRACT that followed an INSERT,
+  // ahead of a second EXTRACT, or a quiet list. Taken elsewhere before
+  // SCRUB_GRACE cycles it would push the INSERT of a lone queue's loop, or of
+  // an idle block's head arrival, back by 4 cycles. While the credit is spent
+  // no slot is ever free, so it takes the next budgeted gap at once instead,
+  // ahead of a head arrival.
   wire scrub_late = scrub_due && (scrub_late_count_q == SCRUB_LATE_COUNT);
   wire list_quiet = (quiet_count_q == QUIET_CYCLES);
 
-  // A late SCRUB waits for the first turn of a gap that the budget allows.
-  // While the credit is spent no slot is ever free, so a due SCRUB takes the
-  // budgeted gap at once, ahead of a head arrival.
   wire scrub_late_go = scrub_late && (!extract_ready || (gap_open && (ri_credit_ok || double_ok)));
   wire scrub_budget = scrub_due && credit_short && gap_open && double_ok;
   wire scrub_fill = scrub_due && !insert_waits && second_ok &&
       ((extract_taken && insert_recent) || (list_quiet && !extract_waits));
   wire pick_scrub = scrub_late_go || scrub_budget || scrub_fill;
 
-  // INSERTs and EXTRACTs alternate. Head arrivals and reinserts alternate
-  // too, except that a reinsert is forced where a head arrival would make a
-  // gap that the budget does not allow.
+  // INSERTs and EXTRACTs alternate, and so do head arrivals and reinserts,
+  // except that a reinsert is forced where a head arrival would open a gap
+  // of two that the budget does not allow
   wire insert_turn = gap_open || insert_after_scrub;
   wire pick_insert = !pick_scrub && insert_waits && (insert_turn || !extract_waits);
   wire pick_extract = !pick_scrub && extract_waits && (!insert_turn || !insert_waits);
@@ -510,10 +506,13 @@ module jf_shp_sched (
       if (op_free) begin
         gap_scrub_q <= load_scrub && gap_open;
       end
+      // A gap of two that no waiting EXTRACT paid for leaves the count alone
       if (load_extract) begin
         gap_turns_q <= 2'd0;
         if (gap_full) begin
-          single_gaps_q <= 2'd0;
+          if (double_ok) begin
+            single_gaps_q <= 2'd0;
+          end
         end else if (!double_ok) begin
           single_gaps_q <= single_gaps_q + 2'd1;
         end

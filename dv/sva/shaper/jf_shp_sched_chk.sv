@@ -8,6 +8,7 @@ module jf_shp_sched_chk (
     init_done_q,
     regs_pause,
     pace_ins_valid,
+    pace_ins_kind,
     pieo_op_ready,
     sched_op_valid,
     sched_op_kind,
@@ -60,11 +61,18 @@ module jf_shp_sched_chk (
   localparam integer HA_RI_TURNS = 4 * (1 + STEALS);
   localparam integer HA_WAIT     = 9 * JF_SHP_OP_INTERVAL * (1 + STEALS);
 
+  // Cycles from the pacing engine's output to the turn of an INSERT, for the
+  // visibility bounds of section 6.2 (the op is in S0 at most 4 cycles after
+  // its turn and visible 4 cycles later)
+  localparam integer HA_TURN_MAX = (JF_SHP_SCRUB_PERIOD < 128) ? 2520 : 1260;
+  localparam integer RI_TURN_MAX = 144 - 10 - 8;
+
   input logic                            clk;
   input logic                            rst_n;
   input logic                            init_done_q;
   input logic                            regs_pause;
   input logic                            pace_ins_valid;
+  input logic                            pace_ins_kind;
   input logic                            pieo_op_ready;
   input logic                            sched_op_valid;
   input logic [JF_SHP_OP_W-1:0]          sched_op_kind;
@@ -235,9 +243,9 @@ module jf_shp_sched_chk (
   // which an EXTRACT was ready in every cycle
   logic [WINDOW-1:0] taken_history;
   logic [WINDOW-1:0] idle_history;
-  logic [8:0]        window_taken;
-  logic [8:0]        window_idle;
-  logic [8:0]        window_cycles;
+  logic [       8:0] window_taken;
+  logic [       8:0] window_idle;
+  logic [       8:0] window_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,6 +293,34 @@ module jf_shp_sched_chk (
       end
     end
   end
+
+  // Every INSERT request leaves its FIFO in order, so the oldest arrival
+  // time of each kind is that of the candidate
+  longint unsigned now;
+  longint unsigned ha_arrival[$];
+  longint unsigned ri_arrival[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= 0;
+      ha_arrival.delete();
+      ri_arrival.delete();
+    end else begin
+      now <= now + 1;
+      if (pace_ins_valid && pace_ins_kind == JF_SHP_INS_HEAD) ha_arrival.push_back(now);
+      if (pace_ins_valid && pace_ins_kind == JF_SHP_INS_REINSERT) ri_arrival.push_back(now);
+      if (ha_take && ha_arrival.size() != 0) void'(ha_arrival.pop_front());
+      if (ri_take && ri_arrival.size() != 0) void'(ri_arrival.pop_front());
+    end
+  end
+
+  a_ha_turn_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ha_arrival.size() == 0 || now - ha_arrival[0] <= HA_TURN_MAX);
+
+  a_ri_turn_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ri_arrival.size() == 0 || now - ri_arrival[0] <= RI_TURN_MAX);
 
   a_ha_share :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ha_passed) <= HA_RI_TURNS);
@@ -345,6 +381,7 @@ bind jf_shp_sched jf_shp_sched_chk u_sched_chk (
     .init_done_q         (init_done_q),
     .regs_pause          (regs_pause),
     .pace_ins_valid      (pace_ins_valid),
+    .pace_ins_kind       (pace_ins_kind),
     .pieo_op_ready       (pieo_op_ready),
     .sched_op_valid      (sched_op_valid),
     .sched_op_kind       (sched_op_kind),
