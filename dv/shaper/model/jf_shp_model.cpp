@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <cstdarg>
 #include <cstdio>
+#include <cstdint>
 #include <cstdlib>
 
 namespace jf_shp {
@@ -75,6 +76,12 @@ int64_t TimeLine::cycle_of(uint32_t value) const {
   return int64_t(it - times_.begin());
 }
 
+// First recorded cycle whose time is at or after time_ns
+uint64_t TimeLine::reaching(uint64_t time_ns) const {
+  auto it = std::lower_bound(times_.begin(), times_.end(), time_ns);
+  return it == times_.end() ? UINT64_MAX : uint64_t(it - times_.begin());
+}
+
 std::vector<uint32_t> Setting::values(uint64_t x) const {
   uint32_t current = base;
   for (const Change &c : changes) {
@@ -136,6 +143,8 @@ void Model::wipe(uint64_t cycle) {
   queues_.assign(sizes_.queues, QueueState());
   for (QueueState &q : queues_) q.cap = std::min(CAP_MAX, sizes_.descs);
   queued_ = 0;
+  for (const auto &item : list_)
+    if (item.second.log != SIZE_MAX) entry_log[item.second.log].taken = cycle;
   list_.clear();
   stale_made_ = 0;
   recent_frees_.clear();
@@ -481,8 +490,36 @@ void Model::make_entry(uint32_t q, int kind, uint32_t rank, uint64_t x, uint64_t
       e.eligs.push_back(Elig{false, uint64_t(std::max<int64_t>(elig, 0)), i});
     }
   }
+  e.log = SIZE_MAX;
+  if (log_entries) {
+    EntryRecord r{q, hi, false, false, !qs.tat_lost && !e.eligs.empty(), 0, UINT64_MAX};
+    for (const Elig &elig : e.eligs) {
+      if (elig.immediate) {
+        r.immediate = true;
+      } else {
+        r.timed     = true;
+        r.elig_time = std::max(r.elig_time, elig.time);
+      }
+    }
+    e.log = entry_log.size();
+    entry_log.push_back(r);
+  }
   list_[e.seq] = e;
   qs.entry     = e.seq;
+}
+
+// First select cycle in which the entry is both certainly visible and
+// certainly eligible, by the rules that surely_eligible applies
+uint64_t Model::waits_from(const EntryRecord &r) const {
+  if (!r.sure) return UINT64_MAX;
+  uint64_t from = r.visible;
+  if (r.immediate) from = r.visible + ELIG_LAG;
+  if (r.timed) {
+    uint64_t reached = time_.reaching(r.elig_time);
+    if (reached == UINT64_MAX) return UINT64_MAX;
+    from = std::max(from, reached + ELIG_LAG);
+  }
+  return from;
 }
 
 bool Model::surely_eligible(const Entry &e, uint64_t decision) const {
@@ -590,6 +627,7 @@ void Model::pop_beat(uint64_t x, const PopSeen &seen) {
       q.tats = kept;
     }
     check_order(e, decision);
+    if (e.log != SIZE_MAX) entry_log[e.log].taken = decision;
     list_.erase(it);
   }
   q.entry = 0;
@@ -667,8 +705,11 @@ void Model::disable_queue(uint32_t q, uint64_t x) {
   for (const Walk &w : walks_) from = std::max(from, w.done);
   uint64_t done = from + (4 * uint64_t(count) + 2) / 3 + 4;
   if (count) walks_.push_back(Walk{start, count, done, 0});
-  // Two SCRUB passes of this build's rows and period, from the walk's end
-  qs.flush_until = done + flush_bound();
+
+  // A queue that held descriptors at the disable waits for two SCRUB passes
+  // of this build's rows and period after its walk. An empty queue has no
+  // entry of the old generation left, so its flush ends with the walk.
+  qs.flush_until = count ? done + flush_bound() : done;
   flushing_.insert(q);
   note("disable");
 }
@@ -758,6 +799,10 @@ void Model::apply_qop(RegOp &op, uint64_t x) {
       q.enabled = true;
     }
   } else if (!enable && q.enabled) {
+    // The entry stops counting as waiting from the earliest possible commit
+    auto listed = q.entry ? list_.find(q.entry) : list_.end();
+    if (listed != list_.end() && listed->second.log != SIZE_MAX)
+      entry_log[listed->second.log].taken = op.start;
     disable_queue(op.queue, x);
   } else if (!enable && q.pending) {
     q.pending = false;

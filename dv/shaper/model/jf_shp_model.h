@@ -96,6 +96,7 @@ public:
   uint64_t at(uint64_t cycle) const { return times_[cycle]; }
   uint64_t cycles() const { return times_.size(); }
   int64_t  cycle_of(uint32_t value) const;
+  uint64_t reaching(uint64_t time_ns) const;
 
 private:
   std::vector<uint64_t> times_;
@@ -174,6 +175,7 @@ struct Entry {
   uint64_t lo;
   uint64_t hi;
   std::vector<Elig> eligs;
+  size_t   log;
 };
 
 struct QueueState {
@@ -330,6 +332,22 @@ public:
     uint32_t queue;
   };
   std::vector<SentRecord> sent_log;
+
+  // Stay of every list entry, kept while log_entries is set. An entry is
+  // certainly visible from visible and eligible from elig_time, or at once
+  // when immediate, and leaves with the EXTRACT selected in cycle taken.
+  struct EntryRecord {
+    uint32_t queue;
+    uint64_t visible;
+    bool     immediate;
+    bool     timed;
+    bool     sure;
+    uint64_t elig_time;
+    uint64_t taken;
+  };
+  bool log_entries = false;
+  std::vector<EntryRecord> entry_log;
+  uint64_t waits_from(const EntryRecord &r) const;
 
 private:
   // Steps of one cycle

@@ -516,7 +516,9 @@ void Harness::protocol(const Sample &s) {
 // ============================================================================
 
 void Harness::post(const Sample &s) {
-  enq_fired = false;
+  enq_fired      = false;
+  deq_ready_seen = drive_deq_ready_;
+  deq_idle_seen  = !s.deq_valid && drive_deq_ready_;
   if (in_reset_ || !init_done_) {
     deq_started = false;
     return;

@@ -142,6 +142,8 @@ public:
   // Port events of the last cycle
   bool enq_fired = false;
   bool deq_started = false;
+  bool deq_ready_seen = false;
+  bool deq_idle_seen = false;
 
   // Dequeue beats as they first showed valid
   struct DeqBeat {

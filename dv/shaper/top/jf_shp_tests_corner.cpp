@@ -1183,6 +1183,162 @@ SHP_TEST(dr_s15_flush_pattern) {
   check_quiet(h);
 }
 
+// An empty walk is done at d + 4 (section 7), and d lies before the B response
+constexpr uint64_t EMPTY_FLUSH_CYCLES  = 8;
+constexpr uint64_t ENABLE_READ_DELAY   = 120;
+constexpr uint64_t SENT_BEFORE_DISABLE = 2000;
+constexpr uint64_t EMPTY_BEAT_LIMIT    = 400;
+
+struct DisableTiming {
+  uint64_t issue    = 0;
+  uint64_t response = 0;
+};
+
+// QCTRL write to the queue in QSEL, timed from the cycle it is presented.
+// A disable that waits for a flush slot may wait for a whole flush.
+DisableTiming timed_qctrl(Harness &h, uint32_t value) {
+  DisableTiming timing;
+  timing.issue = h.cycle;
+  AxiHandle op = h.axi_write(JF_SHP_REG_QCTRL, value, true);
+  h.run_until([&] { return op->done; }, 2 * h.model.flush_bound(), "QCTRL write");
+  timing.response = op->done ? op->response_cycle : h.cycle;
+  return timing;
+}
+
+// Polls QCTRL until the flush is over and returns the cycle in which the
+// first read showing it over was accepted
+uint64_t poll_flush_end(Harness &h, uint64_t limit) {
+  uint64_t start = h.cycle;
+  while (h.cycle - start < limit) {
+    AxiHandle read = h.axi_read(JF_SHP_REG_QCTRL, true);
+    h.run_until([&] { return read->done; }, 2000, "QCTRL read");
+    if (!(read->rdata & JF_SHP_QCTRL_FLUSHING)) return read->request_cycle;
+  }
+  h.fail("flush still reported after %llu cycles of polling", (unsigned long long)limit);
+  return h.cycle;
+}
+
+// Disable of a queue that owns no entry, its enable written at once, QCTRL
+// read 120 cycles after the enable and a beat that must then be sent
+void empty_flush_trial(Harness &h, uint32_t queue, bool sent_before) {
+  const char *what = sent_before ? "sent_2000_before" : "never_used";
+  h.write(JF_SHP_REG_QSEL, queue);
+  if (sent_before) {
+    size_t cursor = h.deq_log.size();
+    h.send(queue, 1000, 77);
+    Harness::DeqBeat beat{};
+    if (next_beat(h, queue, cursor, beat)) {
+      int64_t s = select_of(h, beat);
+      while (int64_t(h.cycle) < s + int64_t(SENT_BEFORE_DISABLE)) h.tick();
+    }
+  }
+
+  DisableTiming off = timed_qctrl(h, 0);
+  WriteTiming on    = qctrl_now(h, JF_SHP_QCTRL_ENABLE);
+  while (h.cycle < on.response + ENABLE_READ_DELAY) h.tick();
+  AxiHandle read = h.axi_read(JF_SHP_REG_QCTRL, true);
+  h.run_until([&] { return read->done; }, 2000, "QCTRL read");
+  uint32_t value = read->rdata;
+  if (value != JF_SHP_QCTRL_ENABLE)
+    h.fail("%s: QCTRL of queue %u reads %x %llu cycles after the enable, expected 1 with the "
+           "empty walk over by d + 4 (section 7)",
+           what, queue, value, (unsigned long long)ENABLE_READ_DELAY);
+  else
+    cover(h, "enable_read_after_empty_flush", 1);
+
+  // A beat of the queue is accepted and sent
+  size_t cursor = h.deq_log.size();
+  h.send(queue, 64, 5);
+  Harness::DeqBeat beat{};
+  if (next_beat(h, queue, cursor, beat, EMPTY_BEAT_LIMIT)) cover(h, "beat_after_empty_flush", 1);
+
+  uint64_t over = value & JF_SHP_QCTRL_FLUSHING ? poll_flush_end(h, 2 * h.model.flush_bound())
+                                                 : read->request_cycle;
+  metric(h, "cc_empty_flush_end trial=%s qctrl_at_120=%x flushing_cycles_at_most=%llu bound=%llu",
+         what, value, (unsigned long long)(over - off.response),
+         (unsigned long long)EMPTY_FLUSH_CYCLES);
+  h.settle();
+}
+
+// Eight disables of empty queues back to back, each read EMPTY_FLUSH_CYCLES
+// after its response, then a ninth disable that must find a free flush slot
+void eight_then_ninth(Harness &h) {
+  std::vector<uint32_t> eight;
+  for (uint32_t q = QUEUES - FLUSH_SLOTS; q < QUEUES; q++) eight.push_back(q);
+  const uint32_t ninth = 0;
+  bool reused          = std::find(eight.begin(), eight.end(), ninth) != eight.end();
+
+  uint64_t slowest = 0, late_reads = 0;
+  for (uint32_t q : eight) {
+    h.write(JF_SHP_REG_QSEL, q);
+    DisableTiming off = timed_qctrl(h, 0);
+    slowest           = std::max(slowest, off.response - off.issue);
+    while (h.cycle < off.response + EMPTY_FLUSH_CYCLES) h.tick();
+    AxiHandle read = h.axi_read(JF_SHP_REG_QCTRL, true);
+    h.run_until([&] { return read->done; }, 2000, "QCTRL read");
+    if (read->rdata & JF_SHP_QCTRL_FLUSHING) late_reads++;
+  }
+  if (late_reads)
+    h.fail("%llu of 8 empty queues still flushing %llu cycles after their disables (section 7)",
+           (unsigned long long)late_reads, (unsigned long long)EMPTY_FLUSH_CYCLES);
+
+  // The ninth queue is enabled again first when the build has only 8
+  h.write(JF_SHP_REG_QSEL, ninth);
+  if (reused) {
+    h.write(JF_SHP_REG_QCTRL, JF_SHP_QCTRL_ENABLE);
+    uint32_t value = h.read(JF_SHP_REG_QCTRL);
+    if (value != JF_SHP_QCTRL_ENABLE)
+      h.fail("QCTRL of queue %u reads %x before the ninth disable, expected 1", ninth, value);
+  }
+  h.read(JF_SHP_REG_STATUS);
+  DisableTiming off = timed_qctrl(h, 0);
+  uint64_t cycles   = off.response - off.issue;
+  metric(h, "cc_empty_flush_end ninth_disable_response=%llu first_eight_max=%llu bound=%llu "
+         "late_reads=%llu",
+         (unsigned long long)cycles, (unsigned long long)slowest,
+         (unsigned long long)(slowest + EMPTY_FLUSH_CYCLES), (unsigned long long)late_reads);
+
+  // The ninth may wait only for the flush of the eighth, which ends within
+  // EMPTY_FLUSH_CYCLES of its response
+  if (cycles > slowest + EMPTY_FLUSH_CYCLES)
+    h.fail("ninth disable answered %llu cycles after it was issued, the eight before it in at "
+           "most %llu, and their empty flushes end within %llu cycles (section 7)",
+           (unsigned long long)cycles, (unsigned long long)slowest,
+           (unsigned long long)EMPTY_FLUSH_CYCLES);
+  else
+    cover(h, "ninth_disable_prompt", 1);
+
+  for (uint32_t q : eight) {
+    h.write(JF_SHP_REG_QSEL, q);
+    h.write(JF_SHP_REG_QCTRL, JF_SHP_QCTRL_ENABLE);
+  }
+  for (uint32_t q : eight) wait_enabled(h, q);
+}
+
+// Flushes of queues that own no list entry: one never used, one whose only
+// descriptor left 2,000 cycles before the disable, and eight back to back
+// ahead of a ninth. Each ends with its empty walk, and a held enable takes
+// effect then (section 7).
+SHP_TEST(cc_empty_flush_end) {
+  h.reset();
+  std::vector<uint32_t> used = {1, 2, 0};
+  for (uint32_t q = QUEUES - FLUSH_SLOTS; q < QUEUES; q++)
+    if (std::find(used.begin(), used.end(), q) == used.end()) used.push_back(q);
+  for (uint32_t q : used) {
+    h.axi_write(JF_SHP_REG_QSEL, q);
+    h.axi_write(JF_SHP_REG_QCTRL, JF_SHP_QCTRL_ENABLE);
+  }
+  h.run_until([&] { return h.axi_idle(); }, 2000, "queue enables");
+
+  empty_flush_trial(h, 1, false);
+  empty_flush_trial(h, 2, true);
+  eight_then_ninth(h);
+  h.require_cover("enable_read_after_empty_flush", 2);
+  h.require_cover("beat_after_empty_flush", 2);
+  h.require_cover("ninth_disable_prompt");
+  check_quiet(h);
+}
+
 // ============================================================================
 // Enqueue against the pop, and rates
 // ============================================================================
@@ -1482,6 +1638,177 @@ SHP_TEST(cc_all_queues) {
   check_rate(h, decisions_from(h, from + 16), "cc_all_queues");
   h.settle();
   h.require_cover("all_queues_listed");
+}
+
+// Section 6.4 figures and the stimulus of the competing-insert case
+constexpr uint64_t RATE_GAP_MAX      = 12;
+constexpr uint64_t RATE_WINDOW       = 256;
+constexpr uint64_t RATE_WINDOW_MIN   = 28;
+constexpr uint32_t COMPETING_QUEUES  = 1024;
+constexpr uint32_t COMPETING_GROUP   = 16;
+constexpr uint64_t COMPETING_CYCLES  = 70000;
+constexpr uint64_t COMPETING_WINDOWS = 20000;
+
+// Cycles of m_deq_tready high before a cycle counts. The stream must also
+// have been idle and ready once in the stretch, so the output FIFO has
+// drained whatever its depth.
+constexpr uint64_t READY_HISTORY = 64;
+
+struct RateFigures {
+  uint64_t gaps        = 0;
+  uint64_t gap_max     = 0;
+  uint64_t gap_before  = 0;
+  uint64_t gap_from    = 0;
+  uint64_t gap_to      = 0;
+  uint64_t windows     = 0;
+  uint64_t window_min  = UINT64_MAX;
+  uint64_t window_from = 0;
+};
+
+// Decisions of cycles start to end, checked where the block may not idle:
+// some entry is certainly visible and certainly eligible (sections 6.2 and
+// 6.3) in every cycle of the span, and the stream has drained and stayed
+// ready. Ready and idle hold the stream's state of each cycle from start.
+RateFigures waiting_rate(Harness &h, const std::vector<uint64_t> &decisions, uint64_t start,
+                         uint64_t end, const std::vector<uint8_t> &ready,
+                         const std::vector<uint8_t> &idle) {
+  uint64_t span = end - start;
+  std::vector<int64_t> change(span + 1, 0);
+  for (const Model::EntryRecord &r : h.model.entry_log) {
+    uint64_t from = std::max(h.model.waits_from(r), start);
+    uint64_t to   = std::min(r.taken, end);
+    if (from >= to) continue;
+    change[from - start]++;
+    change[to - start]--;
+  }
+
+  // Prefix counts of cycles that do not qualify and of decisions
+  std::vector<uint64_t> unfit(span + 1, 0), decided(span + 1, 0);
+  int64_t waiting = 0;
+  uint64_t run    = 0;
+  bool drained    = false;
+  size_t next     = 0;
+  for (uint64_t i = 0; i < span; i++) {
+    waiting += change[i];
+    if (ready[i]) {
+      run++;
+    } else {
+      run     = 0;
+      drained = false;
+    }
+    if (ready[i] && idle[i]) drained = true;
+    bool fit     = waiting > 0 && run > READY_HISTORY && drained;
+    unfit[i + 1] = unfit[i] + (fit ? 0 : 1);
+    uint64_t count = 0;
+    while (next < decisions.size() && decisions[next] == start + i) {
+      count++;
+      next++;
+    }
+    decided[i + 1] = decided[i] + count;
+  }
+
+  RateFigures f;
+  for (size_t j = 1; j + 1 < decisions.size(); j++) {
+    uint64_t a = decisions[j] - start, b = decisions[j + 1] - start;
+    if (unfit[b] - unfit[a + 1] != 0) continue;
+    f.gaps++;
+    if (b - a > f.gap_max) {
+      f.gap_max    = b - a;
+      f.gap_before = decisions[j - 1];
+      f.gap_from   = decisions[j];
+      f.gap_to     = decisions[j + 1];
+    }
+  }
+  for (uint64_t w = 0; w + RATE_WINDOW <= span; w++) {
+    if (unfit[w + RATE_WINDOW] - unfit[w] != 0) continue;
+    f.windows++;
+    uint64_t count = decided[w + RATE_WINDOW] - decided[w];
+    if (count < f.window_min) {
+      f.window_min  = count;
+      f.window_from = start + w;
+    }
+  }
+  return f;
+}
+
+// Decision rate with head arrivals and reinserts competing: 1,024 queues, a
+// quarter of them paced, random beats at up to one every other cycle with
+// 30 % of them on 16 queues, and the dequeue stream ready for long stretches.
+// The stalls between them let the list grow to hundreds of entries.
+SHP_TEST(cc_rate_competing) {
+  h.reset();
+  h.model.log_entries = true;
+  std::vector<uint32_t> queues;
+  for (uint32_t q = 0; q < QUEUES; q++) queues.push_back(q);
+  std::shuffle(queues.begin(), queues.end(), h.rng);
+  queues.resize(std::min(COMPETING_QUEUES, QUEUES));
+  const uint32_t group = std::min<uint32_t>(COMPETING_GROUP, uint32_t(queues.size()));
+
+  // Every fourth queue paced
+  for (size_t i = 0; i < queues.size(); i++) {
+    h.axi_write(JF_SHP_REG_QSEL, queues[i]);
+    if (i % 4 == 0) {
+      h.axi_write(JF_SHP_REG_QGAP, uint32_t(h.pick(1, GAP_ONE_NS)));
+      h.axi_write(JF_SHP_REG_QTAU, uint32_t(h.pick(0, 19999)));
+    }
+    h.axi_write(JF_SHP_REG_QCTRL, JF_SHP_QCTRL_ENABLE);
+  }
+  h.run_until([&] { return h.axi_idle(); }, 200000, "queue setup");
+
+  // Traffic, with no register access until it ends
+  uint64_t start = h.cycle, last_accept = 0;
+  uint64_t flip  = start + h.pick(2000, 10000);
+  bool ready     = true;
+  size_t from    = h.deq_log.size();
+  std::vector<uint8_t> ready_log, idle_log;
+  while (h.cycle < start + COMPETING_CYCLES) {
+    if (h.cycle >= flip) {
+      ready = !ready;
+      flip  = h.cycle + (ready ? h.pick(2000, 10000) : h.pick(500, 4000));
+    }
+    h.knobs.deq_ready = ready ? 1.0 : 0.0;
+    if (h.enq_idle() && h.cycle >= last_accept + 2) {
+      uint32_t q = h.chance(0.3) ? queues[h.pick(0, group - 1)] : queues[h.pick(0, queues.size() - 1)];
+      h.send(q, uint32_t(h.pick(0, 1999)), uint32_t(h.pick(0, 0xFFFF)));
+    }
+    h.tick();
+    if (h.enq_fired) last_accept = h.cycle - 1;
+    ready_log.push_back(h.deq_ready_seen);
+    idle_log.push_back(h.deq_idle_seen);
+  }
+  uint64_t end      = h.cycle;
+  h.knobs.deq_ready = 1.0;
+  uint32_t listed   = h.read(JF_SHP_REG_LIST_COUNT);
+  drain_fast(h, 2000000);
+
+  std::vector<uint64_t> decisions;
+  for (size_t i = from; i < h.deq_log.size(); i++) {
+    int64_t s = select_of(h, h.deq_log[i]);
+    if (s >= int64_t(start) && s < int64_t(end)) decisions.push_back(uint64_t(s));
+  }
+  RateFigures f = waiting_rate(h, decisions, start, end, ready_log, idle_log);
+  metric(h, "cc_rate_competing seed=%llu decisions=%zu list_count=%u gaps_checked=%llu gap_max=%llu "
+         "windows_checked=%llu window256_min=%llu target_gap=%llu target_window=%llu",
+         (unsigned long long)h.seed, decisions.size(), listed, (unsigned long long)f.gaps,
+         (unsigned long long)f.gap_max, (unsigned long long)f.windows,
+         (unsigned long long)(f.windows ? f.window_min : 0), (unsigned long long)RATE_GAP_MAX,
+         (unsigned long long)RATE_WINDOW_MIN);
+  if (f.windows < COMPETING_WINDOWS)
+    h.fail("only %llu windows of 256 cycles with eligible entries waiting, the check needs %llu",
+           (unsigned long long)f.windows, (unsigned long long)COMPETING_WINDOWS);
+  if (f.gap_max > RATE_GAP_MAX)
+    h.fail("EXTRACTs selected in cycles %llu, %llu and then %llu, %llu apart while eligible "
+           "entries waited (section 6.4)",
+           (unsigned long long)f.gap_before, (unsigned long long)f.gap_from,
+           (unsigned long long)f.gap_to, (unsigned long long)f.gap_max);
+  if (f.windows && f.window_min < RATE_WINDOW_MIN)
+    h.fail("%llu decisions in the 256 cycles from cycle %llu while eligible entries waited, "
+           "below %llu (section 6.4)",
+           (unsigned long long)f.window_min, (unsigned long long)f.window_from,
+           (unsigned long long)RATE_WINDOW_MIN);
+  h.require_cover("head_arrival", 2000);
+  h.require_cover("reinsert", 5000);
+  h.require_cover("order_compared", 5000);
 }
 
 // ============================================================================

@@ -51,15 +51,20 @@ $(foreach b,small full,$(eval $(call shp_top_test,lone_queue,$(b),1,300)))
 
 # Directed corner cases (cc) and design review findings (dr), on the small
 # build where it reaches the case and on the full build where it needs more
-# than 8 entries
+# than 8 entries or depends on the build's flush bound
 SHP_CORNER_SMALL := cc_full_head cc_extract_merge cc_equal_ranks cc_elig_in_flight \
                     cc_time_wrap cc_long_eligible cc_reset_bit31 cc_flush_moved \
                     cc_disable_reinsert cc_flush_in_flight cc_enq_last_extract cc_rate_write \
                     cc_reset_traffic dr_s2_rate_lag dr_s3_reinsert_wrap dr_s4_tat_scrub \
                     dr_s5_tat_forward dr_s6_pace_accuracy dr_s7_flush_churn dr_s8_ha_burst \
                     dr_s10_merge dr_s11_scrub_slot dr_s12_empty_flush dr_s13_busy_row \
-                    dr_s14_shared_row dr_s15_flush_pattern dr_s16_queue_count dr_s17_starved_row
-SHP_CORNER_FULL  := cc_full_tail cc_full_next_full cc_all_queues dr_s1_pool_pattern
+                    dr_s14_shared_row dr_s15_flush_pattern dr_s16_queue_count dr_s17_starved_row \
+                    cc_empty_flush_end
+SHP_CORNER_FULL  := cc_full_tail cc_full_next_full cc_all_queues dr_s1_pool_pattern \
+                    cc_empty_flush_end
 
 $(foreach t,$(SHP_CORNER_SMALL),$(eval $(call shp_top_test,$(t),small,1,300)))
 $(foreach t,$(SHP_CORNER_FULL),$(eval $(call shp_top_test,$(t),full,1,600)))
+
+# Decision rate with head arrivals and reinserts competing, on several seeds
+$(foreach s,1 2 3 4,$(eval $(call shp_top_test,cc_rate_competing,full,$(s),600)))
