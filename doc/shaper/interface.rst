@@ -287,12 +287,15 @@ decision selected in cycle *s*.
 ============== ======================= ==========================
 Entry          Never visible before    Certainly visible from
 ============== ======================= ==========================
-head arrival   *a* + 13                *a* + 544
+head arrival   *a* + 13                *a* + 1,275
 reinsert       *s* + 16                *s* + 144
 ============== ======================= ==========================
 
 The upper bounds cover the longest wait of an INSERT behind full
-head-arrival and reinsert FIFOs. An idle block inserts at the lower bound.
+head-arrival and reinsert FIFOs while the block holds the rates of section
+6.4. In the small build a head arrival is certainly visible from *a* + 2,535,
+because a SCRUB is due every 64 cycles there. An idle block inserts at the
+lower bound.
 
 6.3 Extract rule and eligibility lag
 ------------------------------------
@@ -318,12 +321,20 @@ descriptor is removed and CNT_STALE counts it.
 
 The list performs at most one operation every 4 cycles. A descriptor costs
 two operations (its EXTRACT and the INSERT that made its queue's entry), and
-INSERTs and EXTRACTs alternate while both wait. One operation in every 256
-cycles is a SCRUB of the list, on a fixed grid, taken in a slot that no INSERT
-or EXTRACT needs or, when none comes within 32 cycles, ahead of them. While
+INSERTs and EXTRACTs alternate while both wait. At most 8 EXTRACTs await
+their reinsert at a time, and while 8 do, the next EXTRACT must follow a
+reinsert. A head-arrival INSERT or a SCRUB then puts two operations between
+two EXTRACTs, which is allowed only after three EXTRACTs that each followed
+one operation. Head arrivals and reinserts otherwise alternate while both
+wait. One operation in every 256 cycles is a SCRUB of the list, on a fixed
+grid. It is taken in a slot that no INSERT or EXTRACT needs, in the first
+pair of operations allowed while 8 EXTRACTs await their reinsert or, when
+neither comes within 32 cycles, as the first operation after an EXTRACT once
+the rule above allows, and at most 44 cycles after its grid point. While
 eligible entries wait, the block therefore sends at least one descriptor
 every 9 cycles over every window of 256 cycles, and two decisions are at most
-12 cycles apart. A lone backlogged unpaced queue is sent at most 16 cycles
+12 cycles apart with at most two operations between them, of which a SCRUB
+is always the first. A lone backlogged unpaced queue is sent at most 16 cycles
 after its previous send, and on an idle block the dequeue beat of an unpaced
 queue is on the stream at most 24 cycles after its enqueue beat. These
 figures hold in both builds.
@@ -349,8 +360,8 @@ beat. At the commit:
 The queue is flushing (QCTRL.FLUSHING) from *d* until its walk is done and,
 when it held descriptors at *d*, until a full pass of the SCRUB operation
 begun after *d* has found no entry of its old generation in the list. This
-takes at most the walk and two passes of the SCRUB operation plus 48 cycles. A
-pass visits the 128 rows one SCRUB at a time, 256 cycles apart, and visits a
+takes at most the walk plus 48 cycles, and two passes of the SCRUB operation
+more when the queue held descriptors at *d*. A pass visits the 128 rows one SCRUB at a time, 256 cycles apart, and visits a
 row once more for each further flushed entry it holds, so two passes take at
 most 2 x (128 + 7) x 256 cycles (2 x (4 + 7) x 64 in the small build). At most
 8 queues flush at a time. A disable that finds 8 queues flushing waits, and

@@ -16,8 +16,8 @@ namespace jf_shp {
 // Sizes, fields and time
 // ============================================================================
 
-Sizes full_sizes() { return Sizes{4096, 16384, 128, 256}; }
-Sizes small_sizes() { return Sizes{8, 32, 4, 64}; }
+Sizes full_sizes() { return Sizes{4096, 16384, 128, 256, 1275}; }
+Sizes small_sizes() { return Sizes{8, 32, 4, 64, 2535}; }
 
 EnqFields decode_enq(uint64_t data) {
   EnqFields f;
@@ -452,7 +452,7 @@ void Model::commit_beat(uint64_t x, bool lenient) {
   queued_++;
   if (head) {
     make_entry(f.queue, ENTRY_HEAD, f.rank, x, b.accept + HEAD_VISIBLE_MIN,
-               b.accept + HEAD_VISIBLE_MAX);
+               b.accept + sizes_.head_visible_max);
     note("head_arrival");
   }
 }

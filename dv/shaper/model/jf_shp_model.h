@@ -26,6 +26,7 @@ struct Sizes {
   uint32_t descs;
   uint32_t rows;
   uint32_t scrub_period;
+  uint64_t head_visible_max;
 };
 
 Sizes full_sizes();
@@ -45,7 +46,8 @@ constexpr uint64_t POP_DELAY            = 6;
 constexpr uint64_t DEQ_MIN_DELAY        = 7;
 constexpr uint64_t FREE_DELAY           = 3;
 constexpr uint64_t HEAD_VISIBLE_MIN     = 13;
-constexpr uint64_t HEAD_VISIBLE_MAX     = 544;
+// Longest head-arrival visibility bound of the two builds, for run lengths
+constexpr uint64_t HEAD_VISIBLE_MAX     = 2535;
 constexpr uint64_t REINSERT_VISIBLE_MIN = 16;
 constexpr uint64_t REINSERT_VISIBLE_MAX = 144;
 constexpr uint64_t ELIG_LAG             = 7;
