@@ -629,7 +629,8 @@ SHP_TEST(cc_elig_in_flight) {
 
   uint64_t reached = 0, worst = 0;
   for (int trial = 0; trial < 12; trial++) {
-    uint64_t elig = h.time_now + 2500;
+    // Eligible only after the entries are certainly visible in either build
+    uint64_t elig = h.time_now + 8000;
     size_t from   = h.deq_log.size();
     for (uint32_t q : early) place(h, q, pacers[q], elig - 30, 65000 + q, length);
     place(h, paced, pacers[paced], elig, 60000, length);
