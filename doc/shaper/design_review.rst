@@ -97,3 +97,84 @@ boundary, the read bypass with a freed and a new row, a disable with the
 queue's entry in each place it can be, a generation wrap, re-enable while
 flushing, beats around the pop of a queue's last descriptor, and the budgets
 without a SCRUB, and found that each held.
+
+4 Review of the scheduler arbitration
+=====================================
+
+The scheduler no longer alternates INSERTs with EXTRACTs and head arrivals
+with reinserts. A gap of two ops between EXTRACTs is allowed after three gaps
+of one, a reinsert is forced while the 8 reinsert credits are spent, and the
+head-arrival bound became *a* + 1,275 (*a* + 2,535 in the small build). The
+flush of a queue that holds no descriptor at its disable now ends with its
+walk. The change was reviewed by a reviewer who had no part in it and worked
+from the requirements, the interface specification (sections 6 and 7) and
+the plan (Jarafuel-PIEO shaper microarchitecture, sections 4, 6, 8 and 10).
+Rule numbers are those of the scheduler's order of choice in section 4 of
+the plan. The findings are listed below.
+
+=== =========================================== ======== =========================================== ================================
+#   Failing case                                Severity Fix                                         Covered by
+=== =========================================== ======== =========================================== ================================
+S18 An empty EXTRACT takes a reinsert credit    serious  An empty result returns its reinsert credit to be named (lone queue paced at
+    that nothing returns, because it has no              at once, as it returns its output credit    1,024 ns per descriptor, nine
+    pop. A lone queue paced at 1,024 ns per                                                          beats), with a credit-balance
+    descriptor, sent one beat just after each                                                        assertion in jf_shp_sched_chk
+    send, makes one empty EXTRACT per beat by
+    rule 4, and after 8 beats no EXTRACT is
+    ever selected again
+S19 Rule 1 puts an owed SCRUB ahead of a        minor    Outside the 32-cycle rule an owed SCRUB     to be named (lone queue and idle
+    waiting INSERT whenever no EXTRACT waits.            yields to an INSERT that waits and takes    beat started at each phase of
+    A SCRUB due at *s* + 10 of a lone queue's            only the slot behind an EXTRACT that        the SCRUB grid, because 256 is a
+    loop is on the bus for *s* + 11, the                 followed an INSERT or a slot of a list      multiple of the 16-cycle loop)
+    reinsert reaches S0 at *s* + 16 and the              idle for 16 cycles
+    next send comes 20 cycles after the last.
+    One due as a head arrival leaves P3 on an
+    idle block puts its beat on ``m_deq`` at
+    *a* + 25 instead of *a* + 24
+S20 After 32 cycles a SCRUB needs a gap that    minor    A SCRUB alone between two EXTRACTs needs no to be named (2,048 queues of one
+    may hold a second op, which needs three              budget, and a gap with no op counts as a    descriptor after reset), with
+    gaps of one. From reset, with 2,048 queues           gap of one                                  jf_shp_sched_chk timing each
+    of one unpaced descriptor loaded under                                                           SCRUB from its grid point
+    PAUSE, EXTRACTs follow each other every 4
+    cycles with no INSERT, so no SCRUB is
+    taken for 8,192 cycles instead of 44 and a
+    running flush overruns its bound
+S21 The rate of section 6.4 is stated as sends  minor    The rates are stated for EXTRACTs selected  to be named (stale entries of
+    whenever eligible entries wait. With 8               while PAUSE is clear and the output FIFO    smallest rank under load)
+    queues disabled while their entries hold             has a credit
+    the smallest ranks, 8 of the 28 decisions
+    of a window are stale pops and send
+    nothing, and PAUSE or ``m_deq_tready`` low
+    stops sends altogether
+S22 Section 6.4 says a SCRUB is always the      minor    A gap of two that holds a SCRUB has it as   jf_shp_sched_chk (gap rule)
+    first of two ops between decisions. While            its first op
+    the credit is spent, the gap that serves a
+    head arrival is that INSERT and a
+    reinsert, with no SCRUB
+=== =========================================== ======== =========================================== ================================
+
+The reviewer also worked through the cases below, and each held.
+
+* The budget while the reinsert credit is spent gives gaps of 12, 8, 8 and 8
+  cycles, so every 252 cycles hold 28 decisions and no gap exceeds 12 cycles.
+  Twenty-eight gaps could hold one more gap of two before a window of 256
+  cycles fell to 27 decisions.
+* A SCRUB on its grid takes a gap of two at most 36 cycles after its grid
+  point while the credit is spent, and a forced reinsert always closes that
+  gap.
+* A stale INSERT dropped as either op of a gap, PAUSE set and cleared with the
+  count kept, the output FIFO credit running out and a reset in mid-traffic
+  left no gap of more than two ops while eligible entries waited.
+* The head-arrival bound recomputed from 28 entries ahead, one turn every 36
+  cycles and 6 SCRUBs in the wait (41 in the small build) gives *a* + 1,275
+  and *a* + 2,535.
+* A reinsert is taken in every gap while the credit is spent, and at most 6
+  wait ahead of it otherwise, so it is visible by *s* + 100 and *s* + 135
+  respectively, within *s* + 144.
+* With head arrivals only, reinserts only, or both saturated for a long time,
+  no op kind starves. Head arrivals get about 6 turns in 256 cycles in the
+  last case, and ``sched_ha_room`` holds the enqueue stream without a loss.
+* A queue counted empty at its disable owns no entry and has no INSERT in
+  flight. A head arrival is counted from its commit, and a reinsert is made
+  only by a pop at *s* + 6 that leaves a descriptor counted, so a disable
+  after either sees a count of at least one.
