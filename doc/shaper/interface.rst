@@ -331,10 +331,10 @@ grid. It is taken in a slot that no INSERT or EXTRACT needs, in the first
 pair of operations allowed while 8 EXTRACTs await their reinsert or, when
 neither comes within 32 cycles, as the first operation after an EXTRACT once
 the rule above allows, and at most 44 cycles after its grid point. While
-eligible entries wait, the block therefore sends at least one descriptor
-every 9 cycles over every window of 256 cycles, and two decisions are at most
-12 cycles apart with at most two operations between them, of which a SCRUB
-is always the first. A lone backlogged unpaced queue is sent at most 16 cycles
+eligible entries wait, PAUSE is clear and the output FIFO has room, the block
+therefore makes at least one decision every 9 cycles over every window of 256
+cycles, and two decisions are at most 12 cycles apart with at most two
+operations between them. When one of the two is a SCRUB, it is the first. A lone backlogged unpaced queue is sent at most 16 cycles
 after its previous send, and on an idle block the dequeue beat of an unpaced
 queue is on the stream at most 24 cycles after its enqueue beat. These
 figures hold in both builds.
