@@ -115,40 +115,40 @@ the plan. The findings are listed below.
 === =========================================== ======== =========================================== ================================
 #   Failing case                                Severity Fix                                         Covered by
 === =========================================== ======== =========================================== ================================
-S18 An empty EXTRACT takes a reinsert credit    serious  An empty result returns its reinsert credit to be named (lone queue paced at
-    that nothing returns, because it has no              at once, as it returns its output credit    1,024 ns per descriptor, nine
-    pop. A lone queue paced at 1,024 ns per                                                          beats), with a credit-balance
-    descriptor, sent one beat just after each                                                        assertion in jf_shp_sched_chk
-    send, makes one empty EXTRACT per beat by
+S18 An empty EXTRACT takes a reinsert credit    serious  None needed. The RTL already returns the    shp_dr_s18_empty_extract (both
+    that nothing returns, because it has no              reinsert credit of an empty result at once, builds), with a_ri_credit_home
+    pop. A lone queue paced at 1,024 ns per              as it returns its output credit, and        in jf_shp_sched_chk
+    descriptor, sent one beat just after each            shp_dr_s18_empty_extract sends every beat
+    send, makes one empty EXTRACT per beat by            within 23 cycles of its TAT
     rule 4, and after 8 beats no EXTRACT is
     ever selected again
-S19 Rule 1 puts an owed SCRUB ahead of a        minor    Outside the 32-cycle rule an owed SCRUB     to be named (lone queue and idle
-    waiting INSERT whenever no EXTRACT waits.            yields to an INSERT that waits and takes    beat started at each phase of
-    A SCRUB due at *s* + 10 of a lone queue's            only the slot behind an EXTRACT that        the SCRUB grid, because 256 is a
-    loop is on the bus for *s* + 11, the                 followed an INSERT or a slot of a list      multiple of the 16-cycle loop)
-    reinsert reaches S0 at *s* + 16 and the              idle for 16 cycles
+S19 Rule 1 puts an owed SCRUB ahead of a        minor    None needed. In the RTL an owed SCRUB takes shp_dr_s19_scrub_phase (both
+    waiting INSERT whenever no EXTRACT waits.            no slot that an INSERT waits for during its builds, lone queue and idle beat
+    A SCRUB due at *s* + 10 of a lone queue's            first 32 cycles, and                        started at every phase of the
+    loop is on the bus for *s* + 11, the                 shp_dr_s19_scrub_phase measures 16 and 24   SCRUB grid)
+    reinsert reaches S0 at *s* + 16 and the              cycles at every phase of the grid
     next send comes 20 cycles after the last.
     One due as a head arrival leaves P3 on an
     idle block puts its beat on ``m_deq`` at
     *a* + 25 instead of *a* + 24
-S20 After 32 cycles a SCRUB needs a gap that    minor    A SCRUB alone between two EXTRACTs needs no to be named (2,048 queues of one
-    may hold a second op, which needs three              budget, and a gap with no op counts as a    descriptor after reset), with
-    gaps of one. From reset, with 2,048 queues           gap of one                                  jf_shp_sched_chk timing each
-    of one unpaced descriptor loaded under                                                           SCRUB from its grid point
+S20 After 32 cycles a SCRUB needs a gap that    minor    None needed. In the RTL a late SCRUB opens  shp_dr_s20_scrub_no_insert
+    may hold a second op, which needs three              any gap while a reinsert credit is left,    (full), with a_scrub_grid in
+    gaps of one. From reset, with 2,048 queues           and shp_dr_s20_scrub_no_insert sees no run  jf_shp_sched_chk timing each
+    of one unpaced descriptor loaded under               of EXTRACTs longer than 300 cycles          SCRUB from its grid point
     PAUSE, EXTRACTs follow each other every 4
     cycles with no INSERT, so no SCRUB is
     taken for 8,192 cycles instead of 44 and a
     running flush overruns its bound
-S21 The rate of section 6.4 is stated as sends  minor    The rates are stated for EXTRACTs selected  to be named (stale entries of
-    whenever eligible entries wait. With 8               while PAUSE is clear and the output FIFO    smallest rank under load)
+S21 The rate of section 6.4 is stated as sends  minor    The rates are stated for EXTRACTs selected  shp_cc_rate_competing (full,
+    whenever eligible entries wait. With 8               while PAUSE is clear and the output FIFO    four seeds)
     queues disabled while their entries hold             has a credit
     the smallest ranks, 8 of the 28 decisions
     of a window are stale pops and send
     nothing, and PAUSE or ``m_deq_tready`` low
     stops sends altogether
-S22 Section 6.4 says a SCRUB is always the      minor    A gap of two that holds a SCRUB has it as   jf_shp_sched_chk (gap rule)
-    first of two ops between decisions. While            its first op
-    the credit is spent, the gap that serves a
+S22 Section 6.4 says a SCRUB is always the      minor    A gap of two that holds a SCRUB has it as   jf_shp_sched_chk (gap rule),
+    first of two ops between decisions. While            its first op                                shp_cc_rate_competing (full,
+    the credit is spent, the gap that serves a                                                       four seeds)
     head arrival is that INSERT and a
     reinsert, with no SCRUB
 === =========================================== ======== =========================================== ================================

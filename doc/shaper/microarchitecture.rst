@@ -129,15 +129,18 @@ EXTRACT is issued after a gap of one op, or of two where the gap budget
 below allows it. A dropped INSERT counts as an op. The choice is made in this
 order.
 
-1. SCRUB when one is owed and either it has waited 32 cycles and opens a gap
-   that may hold a second op, or no EXTRACT waits. A timer on a fixed
-   256-cycle grid owes one SCRUB per period. An owed SCRUB also takes the
-   slot behind an EXTRACT that followed an INSERT within 4 cycles, in place
-   of a second EXTRACT, or a slot of a list that has taken no op for 16
-   cycles. Those slots lie in the gap of a lone queue's loop, so the SCRUB
-   delays neither that loop nor a head arrival on an idle block. While the
-   reinsert credit is spent, an owed SCRUB takes the first gap of two that
-   the budget allows, ahead of a head arrival.
+1. SCRUB when one is owed. A timer on a fixed 256-cycle grid owes one SCRUB
+   per period. For its first 32 cycles an owed SCRUB takes only a slot that
+   no INSERT waits for: the slot behind an EXTRACT that followed an INSERT
+   within 4 cycles, in place of a second EXTRACT, or a slot of a list that
+   has taken no op for 16 cycles while no EXTRACT waits. Those slots lie in
+   the gap of a lone queue's loop, so the SCRUB delays neither that loop nor
+   a head arrival on an idle block. After 32 cycles it is taken ahead of an
+   INSERT when no EXTRACT is ready, and otherwise at the start of a gap
+   while a reinsert credit is left or the budget allows a gap of two, which
+   bounds it at 44 cycles after its grid point. While the reinsert credit is
+   spent, an owed SCRUB takes the first gap of two that the budget allows,
+   ahead of a head arrival.
 2. INSERT at the start of a gap and EXTRACT after one op, while both wait.
    An INSERT may follow a SCRUB in its gap when the budget allows a gap of
    two.
@@ -151,7 +154,8 @@ order.
    returns an empty result.
 
 A gap of two is allowed only after three gaps of one (``single_gaps_q``
-counts them up to 3 and clears on a gap of two that it allowed). A gap of
+counts them up to 3 and clears on a gap of two that it allowed). An EXTRACT
+that follows another with no op between counts as a gap of one. A gap of
 one op takes 8 cycles and a gap of two takes 12, so any 28 gaps take at most
 21 x 8 + 7 x 12 = 252 cycles, which gives the decision rates of the
 interface specification (section 6.4). A gap of two that arose while no
@@ -166,7 +170,8 @@ their reinserts and the SCRUB take 57 of the 64 slots.
 Every EXTRACT takes one output credit and one reinsert credit. The output
 credit returns when the beat leaves ``m_deq``, or at once for an empty or
 stale result. The reinsert credit returns when the reinsert leaves its FIFO,
-or at once when the pop was stale or emptied the queue. An INSERT whose queue
+or at once when the result was empty, the pop was stale or the pop emptied
+the queue. An INSERT whose queue
 and generation match a flush slot in use, or whose generation differs from the
 scheduler's generation copy of its queue, is dropped as it issues and counted
 in CNT_STALE. The copy is a 4,096 x 2-bit RAM written by every disable and

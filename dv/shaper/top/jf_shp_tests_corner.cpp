@@ -1561,6 +1561,170 @@ SHP_TEST(dr_s11_scrub_slot) {
   cover(h, "scrub_alignments", 1);
 }
 
+// Review S18: a lone queue paced at 1,024 ns per descriptor, sent one beat
+// just after each send, so each beat's INSERT is followed by an empty
+// EXTRACT (section 6.3). Every beat must still be sent once its TAT is
+// passed. The bound adds the eligibility lag and one lone-queue loop
+// (section 6.4) to the cycle in which time_ns reaches the TAT.
+SHP_TEST(dr_s18_empty_extract) {
+  h.reset();
+  const uint32_t queue  = QUEUES - 1;
+  const uint32_t length = 64;
+  const uint32_t gap    = 16u << 12;
+  const int      beats  = 24;
+  enable(h, queue);
+  set_rate(h, queue, gap, 0);
+  h.settle();
+
+  size_t cursor = h.deq_log.size();
+  Pacer pacer;
+  uint64_t worst = 0;
+  int sent       = 0;
+  for (int i = 0; i < beats; i++) {
+    h.send(queue, length, uint32_t(h.pick(0, 0xFFFF)));
+    Harness::DeqBeat beat;
+    if (!next_beat(h, queue, cursor, beat, 4000)) break;
+    int64_t select = select_of(h, beat);
+    if (select < 0) {
+      h.fail("beat %d carries a decision time outside the run", i);
+      break;
+    }
+    if (pacer.valid) {
+      int64_t due   = int64_t(h.timeline.reaching(pacer.whole()));
+      uint64_t late = uint64_t(std::max<int64_t>(select - due, 0));
+      worst         = std::max(worst, late);
+      if (late > ELIG_LAG + 16)
+        h.fail("beat %d selected %llu cycles after time_ns reached its TAT, above %llu", i,
+               (unsigned long long)late, (unsigned long long)(ELIG_LAG + 16));
+    }
+    pacer.send(h.timeline.at(uint64_t(select) - 1), length, gap);
+    sent++;
+  }
+  h.settle();
+  metric(h, "dr_s18_empty_extract beats=%d sent=%d late_max=%llu target=%llu", beats, sent,
+         (unsigned long long)worst, (unsigned long long)(ELIG_LAG + 16));
+  if (sent == beats) cover(h, "paced_beats_after_empty_extracts", uint64_t(sent));
+  h.require_cover("paced_beats_after_empty_extracts", beats);
+}
+
+// Review S19: the lone-queue loop and the idle latency at every phase of
+// the SCRUB grid. The grid runs from reset, so starting each probe at every
+// cycle offset modulo the period reaches every alignment.
+SHP_TEST(dr_s19_scrub_phase) {
+  h.reset();
+  const uint32_t period = build_sizes().scrub_period;
+  const uint32_t lone   = 0;
+  const uint32_t idle   = 1;
+  const int      depth  = 20;
+  enable(h, lone);
+  enable(h, idle);
+  h.settle();
+
+  auto align = [&](uint32_t phase) {
+    while (h.cycle % period != phase) h.tick();
+  };
+
+  // Lone queue
+  uint64_t lone_worst = 0, lone_gaps = 0;
+  for (uint32_t phase = 0; phase < period; phase++) {
+    h.settle();
+    align(phase);
+    size_t before = h.model.sent_log.size();
+    for (int i = 0; i < depth; i++) h.send(lone, uint32_t(h.pick(64, 1518)), uint32_t(h.pick(0, 0xFFFF)));
+    h.settle();
+    const auto &log = h.model.sent_log;
+    if (log.size() != before + depth) {
+      h.fail("phase %u: %zu of %d lone-queue beats sent", phase, log.size() - before, depth);
+      continue;
+    }
+    for (size_t i = before + 1; i < log.size(); i++) {
+      uint64_t gap = log[i].decision - log[i - 1].decision;
+      lone_gaps++;
+      if (gap > lone_worst) lone_worst = gap;
+      if (gap > 16)
+        h.fail("phase %u: lone queue sent %llu cycles after its previous send, above 16 "
+               "(section 6.4)",
+               phase, (unsigned long long)gap);
+    }
+  }
+  metric(h, "dr_s19_lone_queue phases=%u gaps=%llu gap_max=%llu target=16", period,
+         (unsigned long long)lone_gaps, (unsigned long long)lone_worst);
+
+  // Idle latency
+  uint64_t latency_worst = 0;
+  for (uint32_t phase = 0; phase < period; phase++) {
+    h.settle();
+    h.run(QUIET_CYCLES);
+    align(phase);
+    size_t before = h.model.sent_log.size();
+    h.send(idle, uint32_t(h.pick(64, 1518)), uint32_t(h.pick(0, 0xFFFF)));
+    h.settle();
+    if (h.model.sent_log.size() != before + 1) {
+      h.fail("phase %u: the idle beat was not sent", phase);
+      continue;
+    }
+    const Model::SentRecord &r = h.model.sent_log.back();
+    uint64_t cycles            = r.first_valid - r.accept;
+    latency_worst              = std::max(latency_worst, cycles);
+    if (cycles > 24)
+      h.fail("phase %u: idle latency of %llu cycles, above 24 (section 6.4)", phase,
+             (unsigned long long)cycles);
+  }
+  metric(h, "dr_s19_idle_latency phases=%u cycles_max=%llu target=24", period,
+         (unsigned long long)latency_worst);
+  cover(h, "scrub_phases", period);
+  h.require_cover("scrub_phases", period);
+}
+
+// Review S20: EXTRACTs back to back with no INSERT. Half the queues hold one
+// unpaced descriptor each, loaded under PAUSE. The list makes one op every 4
+// cycles, and a SCRUB is owed every period on a fixed grid and taken at most
+// 44 cycles after its grid point (section 6.4), so two SCRUBs are at most
+// one period plus 44 cycles apart and no run of decisions 4 cycles apart
+// lasts longer than that.
+SHP_TEST(dr_s20_scrub_no_insert) {
+  h.reset();
+  const uint32_t count  = QUEUES / 2;
+  const uint64_t period = build_sizes().scrub_period;
+  const uint64_t span   = period + 44;
+  enable_all(h, count);
+  pause(h, true);
+  for (uint32_t q = 0; q < count; q++) h.send(q, uint32_t(h.pick(64, 1518)), uint32_t(h.pick(0, 0xFFFF)));
+  h.run_until([&] { return h.enq_idle() && h.model.responses_seen() == h.model.accepted_beats(); },
+              200000, "the beats");
+  h.run(build_sizes().head_visible_max + 16);
+
+  size_t from = h.deq_log.size();
+  pause(h, false);
+  h.run_until([&] { return h.deq_log.size() >= from + count; }, 200000, "the sends");
+  std::vector<uint64_t> decisions = decisions_from(h, from);
+
+  // Runs of decisions 4 cycles apart, from the first to the last decision
+  uint64_t run_worst = 0, run_start = 0, slots = 0;
+  for (size_t i = 1; i < decisions.size(); i++) {
+    uint64_t gap = decisions[i] - decisions[i - 1];
+    if (gap <= 4) {
+      run_worst = std::max(run_worst, decisions[i] - decisions[run_start]);
+    } else {
+      run_start = i;
+      slots++;
+    }
+  }
+  metric(h, "dr_s20_scrub_no_insert decisions=%zu run_max=%llu open_slots=%llu target=%llu",
+         decisions.size(), (unsigned long long)run_worst, (unsigned long long)slots,
+         (unsigned long long)span);
+  if (decisions.size() != count)
+    h.fail("%zu of %u descriptors sent", decisions.size(), count);
+  if (run_worst > span)
+    h.fail("EXTRACTs back to back for %llu cycles with no slot for a SCRUB, above %llu "
+           "(section 6.4)",
+           (unsigned long long)run_worst, (unsigned long long)span);
+  check_rate(h, decisions, "dr_s20_scrub_no_insert");
+  h.settle();
+  cover(h, "scrub_slots_without_insert", slots);
+  h.require_cover("scrub_slots_without_insert", decisions.size() * 4 / (period + 44));
+}
+
 // Review S8: bursts of head arrivals against reinserts while the dequeue
 // stream stalls and resumes
 SHP_TEST(dr_s8_ha_burst) {

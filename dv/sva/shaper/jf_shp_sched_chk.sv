@@ -187,6 +187,30 @@ module jf_shp_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     load_extract |-> out_credit_q != '0 && ri_credit_q != '0);
 
+  // Every reinsert credit is home once no EXTRACT has been issued for longer
+  // than a pop and its reinsert take, and no reinsert is held or arriving.
+  // An empty or stale result returns its credit without a reinsert.
+  localparam integer CREDIT_SETTLE = 64;
+
+  logic [7:0] since_load_extract;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_load_extract <= '0;
+    end else if (load_extract) begin
+      since_load_extract <= '0;
+    end else if (since_load_extract != '1) begin
+      since_load_extract <= since_load_extract + 8'd1;
+    end
+  end
+
+  wire ri_arriving = pace_ins_valid && pace_ins_kind == JF_SHP_INS_REINSERT;
+
+  a_ri_credit_home :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(since_load_extract) >= CREDIT_SETTLE && ri_fifo_empty && !ri_head_valid_q && !ri_arriving
+      |-> 32'(ri_credit_q) == JF_SHP_RI_FIFO_DEPTH);
+
   // ==========================================================================
   // Decision gaps and windows
   // ==========================================================================
@@ -372,6 +396,35 @@ module jf_shp_sched_chk (
   a_scrub_due :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(since_scrub) <= JF_SHP_SCRUB_PERIOD + SCRUB_LATE || bus_stalled);
+
+  // Grid of section 6.4, kept here from the end of initialization. A SCRUB
+  // owed at a grid point is taken within SCRUB_LATE cycles of it, whatever
+  // the mix of ops, unless the list left an op waiting on the bus.
+  logic [15:0] grid_count;
+  logic        grid_owed;
+  logic [15:0] owed_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_count <= '0;
+      grid_owed  <= 1'b0;
+      owed_age   <= '0;
+    end else if (init_done_q) begin
+      grid_count <= (32'(grid_count) == JF_SHP_SCRUB_PERIOD - 1) ? '0 : grid_count + 16'd1;
+      if (32'(grid_count) == JF_SHP_SCRUB_PERIOD - 1) begin
+        grid_owed <= 1'b1;
+        owed_age  <= '0;
+      end else if (scrub_taken) begin
+        grid_owed <= 1'b0;
+      end else if (grid_owed && owed_age != '1) begin
+        owed_age <= owed_age + 16'd1;
+      end
+    end
+  end
+
+  a_scrub_grid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grid_owed |-> 32'(owed_age) <= SCRUB_LATE || bus_stalled);
 
 endmodule
 
