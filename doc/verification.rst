@@ -2472,8 +2472,12 @@ setup slack over both corners.
 ---------------------------
 
 The check was run with ``make pnr_check BUILD=<copy>`` on copies of the
-``jf_deq`` layout of section 13.1, each with the fault given below. Every run
-failed with the figures shown, and the unchanged copy passed.
+``jf_deq`` layout of the earlier section 13.1 table (commit 5f6fd30), each
+with the fault given below, when the check still read the flow's
+``6_final.sdc``. Every run failed with the figures shown, and the unchanged
+copy passed. The check now reads the SDC of the repository, and the two SDC
+faults were run again on a copy of the ``jf_deq`` layout of commit 3cf2be0
+with a faulty copy of the repository (last two rows).
 
 =================================================== ==============================
 Fault                                               Failing figures
@@ -2490,10 +2494,20 @@ global-route database copied as ``6_final.odb``     design_is_routed (0)
 one flip-flop set unplaced in ``6_final.odb``       check_placement (0)
 ``6_final.spef`` deleted                            check stopped, the SPEF cannot
                                                     be read
+``set_output_delay`` lines deleted from             check_setup warnings (2: 72
+``syn/jf_pifo.sdc``                                 outputs without a delay, 72
+                                                    unconstrained endpoints),
+                                                    check_setup passed (0)
+``clk_period`` of 1,000 ps in ``syn/jf_pifo.sdc``   WC setup slack (-1,390.95), WC
+                                                    hold slack (-71.15), BC setup
+                                                    slack (-1,139.06), BC hold
+                                                    slack (-12.08)
 =================================================== ==============================
 
-The clock fault leaves hold slack unchanged, because the flow's SDC gives
-the port delays in picoseconds rather than as fractions of the period.
+The clock fault in the flow's SDC left hold slack unchanged, because that
+copy gives the port delays in picoseconds. In the repository's SDC the
+block's port delays are fractions of the period, so the same fault moves
+hold slack too.
 
 13.3 Full size
 --------------

@@ -87,7 +87,7 @@ boundary_time rank_base_q          550
 boundary_time regs_policy          530
 boundary_time qm_la_next           415  550
 boundary_time tree_op_push_clamp   1705 1560
-boundary_time tree_op_refill_clamp 1790 1710
+boundary_time tree_op_refill_clamp 1830 1710
 boundary_time tree_op_clamp        1945
 boundary_time tree_op_entry        1945
 
@@ -133,6 +133,12 @@ foreach net {
 }
 boundary_time qm_flush_count       1945 833
 boundary_time qm_flush_valid       1945 833
+
+# Moved after the small layouts of commits ec1a139 and b5f70d7, which gave
+# jf_aft 1,797 ps to tree_op_refill_clamp[0] against 1,790 and 837 ps to
+# aft_dec_valid against 833. Timed again on the same layouts, jf_tree keeps
+# +204 ps from tree_op_refill_clamp and jf_qm +1,038 ps from aft_dec_valid.
+boundary_time aft_dec_valid        900  833
 
 # Outputs that no unit reads keep the block's budget
 set unread {

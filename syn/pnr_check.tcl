@@ -34,8 +34,11 @@ proc run_checks {} {
   close $file
   figure "router DRC violations" [expr {[llength $counts] ? [lindex $counts end] : "-"}] "== 0"
 
-  # Final layout, with the flow's SDC and extracted parasitics
-  load_design 6_final.odb 6_final.sdc
+  # Final layout with extracted parasitics, timed against the SDC of the
+  # repository rather than the copy the run started with, so that a later
+  # change of a boundary time is checked on the layouts it moves
+  file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/jf_signoff.sdc
+  load_design 6_final.odb jf_signoff.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
 
