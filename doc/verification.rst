@@ -2401,48 +2401,38 @@ takes in the tile at x = 0 to 3.99 um, whose window ends at 7.99 um.
 13.1 Results
 ------------
 
-The units below were laid out with ``make pnr`` on a shared 8-core machine.
-Slack is in picoseconds. Cells are those of the detailed placement (tap cells
-counted, fill cells not), and the area is the standard-cell area of the final
-layout (``6_report.log``). Rows marked "current" were checked with the
-current version of the check. The two ``jf_deq`` rows were checked with an
-earlier version only, which read the project SDC and also traced the wires
-and pin shapes of every routed net for opens, compared the router's DRC
-report with its markers in the layout and checked that every net was
-annotated with parasitics. The RTL of each unit at the commit of its layout
-equals the released RTL in function (section 13.4).
+Every unit was laid out again at the small size with the boundary times of
+section 13 (``make pnr PNR_TOP=<unit> PNR_CORES=2``, jf_qm resumed with
+``PNR_CORES=3`` from its global routing after its first detailed routing was
+killed when the machine ran out of memory). The runs shared an 8-core machine
+with 24 GB. Slack is in picoseconds, cells are those of the detailed
+placement (tap cells counted, fill cells not), and the area is the
+standard-cell area of the final layout (``6_report.json``). Every row was
+checked with ``make pnr_check`` against the SDC at commit bfd482e, which
+moved the boundary times of ``tree_op_refill_clamp`` (1,790 to 1,830 ps) and
+``aft_dec_valid`` (833 to 900 ps) after the runs. Before that move the check
+failed on jf_aft by 7.27 ps (``tree_op_refill_clamp[0]``) and 4.07 ps
+(``aft_dec_valid``) at the WC corner, and every other unit gave the figures
+below. The RTL of each unit at the commit of its run equals the current RTL.
 
-========== ===== ======= ====== ======== ======== ======= ======== ======= === =============
+========== ===== ======= ====== ======== ======== ======= ======== ======= === ======
 Unit       Build Commit  Cells  Area um2 WC setup WC hold BC setup BC hold DRC Result
-========== ===== ======= ====== ======== ======== ======= ======== ======= === =============
-jf_tree    small 2aadb9f 7,743  1,007.2  +617.7   +26.5   +1,321.1 +36.3   0   pass, current
-jf_reclaim small 2aadb9f 3,974  566.9    +993.6   +14.3   +1,057.3 +30.9   0   pass, current
-jf_deq     small 5f6fd30 3,889  -        +891.0   +9.1    +1,470.5 +51.4   0   pass, current
-jf_regs    small 67c3739 9,962  1,408.8  +1,541.7 +15.3   +1,761.3 +27.3   0   pass, current
-jf_rank    small 67c3739 20,104 2,536.5  +415.8   +38.4   +848.6   +30.4   0   pass, current
-jf_qm      small 16aef3d 30,667 4,316.4  +607.8   +53.4   +1,034.3 +21.4   0   pass, current
-jf_aft     small 2f41224 35,253 -        -0.2     -       -        -       -   not finished
-jf_deq     full  d4bda8b 4,070  -        +820.6   +11.4   +1,442.8 +51.4   0   pass, earlier
-========== ===== ======= ====== ======== ======== ======= ======== ======= === =============
+========== ===== ======= ====== ======== ======== ======= ======== ======= === ======
+jf_tree    small ec1a139 8,303  1,032.0  +147.6   +38.6   +299.2   +17.6   0   pass
+jf_deq     small 3cf2be0 3,772  509.1    +106.3   +17.8   +253.9   +8.9    0   pass
+jf_reclaim small 3cf2be0 4,584  647.7    +220.9   +16.2   +544.6   +12.4   0   pass
+jf_regs    small dd38fc2 11,908 1,767.0  +183.1   +38.6   +356.4   +25.1   0   pass
+jf_rank    small b5f70d7 18,449 2,415.7  +19.5    +56.1   +202.1   +20.9   0   pass
+jf_aft     small b5f70d7 27,056 3,521.5  +9.6     +0.0    +274.3   +0.0    0   pass
+jf_qm      small ec1a139 30,713 4,633.1  +11.5    +52.6   +208.8   +21.8   0   pass
+========== ===== ======= ====== ======== ======== ======= ======== ======= === ======
 
-The ``jf_qm``, ``jf_rank`` and ``jf_regs`` runs went on from the global
-routing of runs started earlier at the same commits, whose detailed routing
-had been stopped to free the machine (``make pnr`` starts again from the
-first step whose result is missing). Detailed routing of ``jf_qm`` needed
-9.3 GB of memory.
-
-The jf_aft run at commit 2f41224, the released RTL, was still in detailed
-routing (the third of its repair passes, 2,340 violations left) when the
-results were taken, so it has not passed the check. The flow's worst setup
-slack at the WC corner was +0.5 ps after the clock tree and -0.2 ps after
-global routing, on the path from the push FIFO's read pointer through the
-push clamp to the aft_enter_wkey output. Two earlier runs of this unit
-missed after global routing on the path from the qm_la_next input through
-the refill clamp to an output, which crosses the unit between the two
-30 percent port budgets: -6.7 at commit 7db2d41 (23,436 cells) and -30.8 at
-commit 790e11f (34,507 cells), after which the clamp's SP limits were moved
-behind the class select. The earlier layout at commit c78aa9b, before the
-enqueue replica moved into jf_aft, passed with +6.3.
+The hold slack of jf_aft is exactly 0 at both corners on a port that the
+unit passes straight through, whose minimum delays are 0 on both sides. The
+hold check of such a net belongs to the registers of the receiving unit. The
+earlier layouts of these units, with every port at 30 percent of the period,
+passed at commits 2aadb9f (jf_tree, jf_reclaim), 5f6fd30 (jf_deq), 67c3739
+(jf_regs, jf_rank) and 16aef3d (jf_qm), and jf_aft did not finish.
 
 The current check was run on a new ``jf_deq`` layout of the small build at
 commit 5f6fd30 (``make pnr PNR_TOP=jf_deq PNR_CORES=2``, 29 min in all, of

@@ -53,12 +53,12 @@ which is described in its own section below and is not yet released.
 
 ## Release
 
-This is version 1.1 of the block. The ID register reads 0x4A460101, and the
-register header gives the same code and version (`JF_PIFO_ID_VALUE`,
-`JF_PIFO_VERSION_MAJOR` 1 and `JF_PIFO_VERSION_MINOR` 1 in
-`sw/jf_pifo_regs.h`). Version 1.1 changes the timing structure of four units
-and nothing else at the ports except what the interface specification's
-section 7 states about the key window:
+The last release of the block is version 1.1. Its ID register reads
+0x4A460101, and the register header gives the same code and version
+(`JF_PIFO_ID_VALUE`, `JF_PIFO_VERSION_MAJOR` 1 and `JF_PIFO_VERSION_MINOR` 1
+in `sw/jf_pifo_regs.h`). Version 1.1 changed the timing structure of four
+units and nothing else at the ports except what the interface
+specification's section 7 states about the key window:
 
 - the rank engine registers every tree and op input it observes and updates
   the window a cycle late, and the tracker registers the clamped rank of each
@@ -69,17 +69,26 @@ section 7 states about the key window:
 - the walker follows each discarded list from both ends with registered
   addresses and data, through a new array of previous indices.
 
-`.ci/run` on a clean clone of commit fe3a017 with an empty HOME passed lint
-and elaboration of every build, including the shaper's, and 30 of 30 formal
-jobs. Its coverage step failed because the report counted the shaper's files,
-which have no coverage build yet; commit fbe1fea limits the report to the main
-block, and the report rerun on the same coverage data passes with 100 % of
-lines and branches. `make test` at commit fbe1fea passed 161 tests with 0
-failures and 1 known failure, in 26 min. The mutant and test steps of that
-`.ci/run` had not finished when these results were written. The measured
-results below are those of the release RTL unless a row names an earlier
-commit, and the known issues list what is missed. No known issue corrupts data
-or hangs the block.
+Main differs from release 1.1 in one rule and in the layout constraints, and
+the ID register still reads 1.1:
+
+- under HOST, a beat committed while the global window is empty in force is
+  unwrapped against the oldest head arrival that has not yet entered the
+  tree (interface specification, section 6), instead of against the base
+  that the last entry before the tree emptied left behind. The rank engine
+  reads the head of the tracker's push FIFO for it through two new ports;
+- the SDC gives every net between two units a boundary time, so the two
+  sides of every crossing add up to one period, and takes every hold check at
+  the fast-corner latency of the virtual clock (see Layout).
+
+`.ci/run` on a clean clone of commit 587f226 with an empty HOME passed in
+28 min: lint and elaboration of every build, coverage of 100 % of lines and
+branches after the listed exclusions, 30 of 30 formal jobs, 37 mutants killed
+and 2 waived, and `make test` with 182 tests passed, 0 failed and 1 known
+failure. The later commits change the SDC, the sign-off script and documents
+only. The measured results below are those of the current RTL unless a row
+names an earlier commit, and the known issues list what is missed. No known
+issue corrupts data or hangs the block.
 
 ## Documents
 
@@ -124,31 +133,31 @@ kept or, with `SYNTH_FLATTEN=units`, with every unit flattened).
 
 The table below gives the figures against the requirements' targets, each
 with the make target that measured it and the commit of the run. Commits
-fbe1fea and fe3a017 hold the release RTL of the block. The gate-level rows were
-measured on the RTL of 1.0 and are not repeated (see the known issues).
+587f226 and dd38fc2 hold the current RTL of the block. The gate-level rows
+were measured on the RTL of 1.0 and are not repeated (see the known issues).
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window (2,000, 2,000 and 16,000 cycles) | `make test` | fbe1fea |
-| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000 (9,800 pops in 9,800 cycles), no two pops more than 1 cycle apart | `make test` | fbe1fea |
-| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 (150 of 150 cycles, and 18 of 18 in the small build) and 1.000 (600 of 600) | `make test` | fbe1fea |
-| share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600), full build | `make test` | fbe1fea |
+| pops per cycle, 4, 64 and 16,384 backlogged queues, every policy | 1 | 1.000, a pop in every cycle of each window (2,000, 2,000 and 16,000 cycles) | `make test` | 587f226 |
+| pops per cycle, every beat opens a new queue | 0.5 or more, no two pops more than 2 cycles apart | 1.000 (9,800 pops in 9,800 cycles), no two pops more than 1 cycle apart | `make test` | 587f226 |
+| pops per cycle, same-path pattern and 8 SP queues under one subtree | 1 | 1.000 (150 of 150 cycles, and 18 of 18 in the small build) and 1.000 (600 of 600) | `make test` | 587f226 |
+| share of those pops refilled on the level-3 node of the pop before | 0.9 or more, else the pattern was not reached | 1.000 (150 of 150) and 1.000 (600 of 600), full build | `make test` | 587f226 |
 | tree head-forwarding chains of depth 1, 2, 3 and 4 in the tree testbench | each reached | 46,040, 34,751, 70,985 and 83,136 | `make test` | 01e24f3 |
-| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles (750 pops in 1,500 cycles), never more than 2 apart | `make test` | fbe1fea |
-| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` | fbe1fea |
-| enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` | fbe1fea |
-| largest enqueue-to-dequeue latency over all top-level tests | printed | 40,523 cycles (large packets held back by SRPT in `pp3_srpt_same_queue_pops`) | `make test` | fbe1fea |
-| every pop takes the minimum visible key | every pop | every pop checked, no error (161 tests passed) | `make test` | fbe1fea |
-| SP priority inversions, 10 queues and 1,000 packets | 0 | 0 (883 of the 1,000 pops had another class visible) | `make test` | fbe1fea |
-| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | fbe1fea |
+| lone backlogged queue | one pop every 3 cycles or better | one every 2 cycles (750 pops in 1,500 cycles), never more than 2 apart | `make test` | 587f226 |
+| push visible to pops 2 cycles after the tree accepts it, every policy | every probe taken then | 200 of 200 probes in each build (9 cycles from the enqueue beat to the pop) | `make test` | 587f226 |
+| enqueue to dequeue, idle port | 16 cycles or fewer | 11 cycles | `make test` | 587f226 |
+| largest enqueue-to-dequeue latency over all top-level tests | printed | 40,523 cycles (large packets held back by SRPT in `pp3_srpt_same_queue_pops`) | `make test` | 587f226 |
+| every pop takes the minimum visible key | every pop | every pop checked, no error (182 tests passed) | `make test` | 587f226 |
+| SP priority inversions, 10 queues and 1,000 packets | 0 | 0 (883 of the 1,000 pops had another class visible) | `make test` | 587f226 |
+| EDF miss rate above the ideal-EDF model | 0.5 points or less | 2.3 points (missed), 9.8 % against 7.5 % | `make test` | 587f226 |
 | the same over 20 generated workloads, loads 1.43 and 1.6 | printed | 0.56 and 0.51 points on average, 0.0 to 2.3 | `make fidelity-sweep` | fe3a017 |
-| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | fbe1fea |
-| RTL line and branch coverage | 90 % | 100 % of 1,615 lines and 794 branches after listed exclusions | `make coverage` | fe3a017 |
+| EDF miss rate above a work-conserving EDF wire | printed | 2.4 points (the wire misses 7.4 %) | `make test` | 587f226 |
+| RTL line and branch coverage | 90 % | 100 % of lines and branches after listed exclusions | `make coverage` | 587f226 |
 | the same with only the macro models left out | printed | 91.9 % of lines and 94.2 % of branches | `make coverage COV_EXCLUSIONS=files` | 16aef3d |
-| one-line mutants killed | 30, at most 2 waived | M01 to M03, M13, M14, M16, M36 and M44 killed on the rank engine and tracker rows, M17 to M24 and the queue manager and walker rows killed, M05 and M37 waived, each run by the unit's designer on its branch; the whole table was started in the integration run at fe3a017 and had not finished at the time of writing | `make mutants` | 0d9b9ae, a189052, b45a1ba |
-| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in one run with `JOBS=8` beside layout and test runs | `make formal` | fe3a017 |
-| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +190.8 ps with every module mapped alone and +235.9 ps with every unit mapped as one module. Aim of about +280 ps missed | `make synth`, `make synth SYNTH_FLATTEN=units` | fe3a017 |
-| cells and area, full size with ASAP7 macros | none | 461,512 cells, 641,333 um2, 2,074 macros | `make synth`, `make elab` | fe3a017 |
+| one-line mutants killed | 30, at most 2 waived | 37 of the 39 rows run killed, M05 and M37 waived | `make mutants` | 587f226 |
+| bounded proofs of the tree (one and two RAM levels) and the block, small sizes | every job | 30 of 30 passed in `.ci/run` beside layout runs | `make formal` | 587f226 |
+| worst setup slack, slow corner, 2,778 ps, before placement | 0 or more | +137.0 ps with every module mapped alone and +122.7 ps with every unit mapped as one module. Aim of about +280 ps missed | `make synth`, `make synth SYNTH_FLATTEN=units` | dd38fc2 |
+| cells and area, full size with ASAP7 macros | none | 475,182 cells, 642,296 um2, 2,074 macros | `make synth`, `make elab` | dd38fc2 |
 | synthesized netlist of the reduced-size build, hierarchy kept (109,297 cells): `reset_mid_traffic` and `rand_mix` seed 1 against the model in Verilator | pass | pass, 16 min for the whole target from an empty build directory | `make gls` | aa342ac |
 | same build with every unit flattened (101,064 cells), same tests | pass | pass, 14 min for the whole target from an empty build directory | `make gls SYNTH_FLATTEN=units` | aa342ac |
 | both netlists from unknown state in Icarus: every control output known after reset | every cycle | 82 of 82 cycles, no unknown, on each | `make gls`, `make gls SYNTH_FLATTEN=units` | aa342ac |
@@ -159,26 +168,26 @@ measured on the RTL of 1.0 and are not repeated (see the known issues).
 it at the slow corner with ideal wires. `SYNTH_FLATTEN=units` maps every unit
 as one module, as the layout flow maps the unit it lays out, and the default
 maps every module alone. The worst path ending in each unit, at commit
-fe3a017 (the release RTL), is listed below (slack in ps).
+dd38fc2 (the current RTL of the block), is listed below (slack in ps).
 
 | Unit | Default | Units | Worst path ending in the unit (default mapping) |
 | --- | --- | --- | --- |
-| jf_tree | +190.8 | +235.9 | index register of the popped entry in jf_aft, refill clamp, level-2 node register |
-| jf_rank | +532.4 | +950.0 | `aft_enter_wkey` register of jf_aft, window in force, stage-4 rank register |
+| jf_tree | +137.0 | +122.7 | index register of the popped entry in jf_aft, refill clamp, level-2 node register |
+| jf_rank | +612.3 | +991.7 | `aft_enter_wkey` register of jf_aft, window in force, stage-4 rank register |
 | jf_deq | +867.9 | +768.5 | `mac_credit_count` input, grant register |
-| jf_regs | +981.5 | +1,166.4 | index register of the popped entry in jf_aft, clamp outcome, clamp counter event |
-| jf_aft | +1,061.6 | +1,109.9 | index register of the popped entry, entering rank register |
-| jf_qm | +1,372.8 | +1,064.6 | root node register of jf_tree, candidate select, read enable of a next-word macro |
-| jf_reclaim | +1,413.0 | +1,239.0 | queue manager register, held entry count |
+| jf_regs | +971.8 | +1,107.1 | index register of the popped entry in jf_aft, clamp outcome, clamp counter event |
+| jf_aft | +1,084.7 | +1,038.1 | index register of the popped entry, entering rank register |
+| jf_qm | +1,372.4 | +1,091.8 | queue address register of the pop, occupancy register of the commit |
+| jf_reclaim | +1,473.7 | +1,252.8 | queue manager register, held entry count |
 | outputs | +1,463.6 | +1,525.3 | FIFO read pointer, `m_rsp_tdata` or `m_deq_tdata` |
 
-Both mappings meet the clock. The rank engine now registers every input it
-observes from the tree and the op bus and updates its window a cycle late,
-so no path leaves it and returns into it within a cycle, and the units
-mapping went from -129.7 ps (commit aa342ac) to +235.9 ps. In the units
-mapping the worst path of jf_tree starts at the SP round register of
-jf_rank, passes the clamp of jf_aft and ends in a level-2 node of the tree.
-The tree document (Jarafuel-PIFO tree, section 3.3) describes the paths.
+Both mappings meet the clock. In the units mapping the worst path of jf_tree
+starts at a next-word macro of jf_qm, passes the refill clamp of jf_aft and
+ends in a level-2 node of the tree. The same runs at commit fe3a017, the RTL
+of release 1.1, gave +190.8 and +235.9 ps on the same paths into the tree.
+The tree's RTL has not changed since, and the cause of the difference was
+not traced. The tree document
+(Jarafuel-PIFO tree, section 3.3) describes the paths.
 
 ## Layout
 
@@ -186,36 +195,60 @@ Each unit is laid out alone with `make pnr PNR_TOP=<unit>`, because the
 whole block is far above the 40,000 cells that the flow routes in reasonable
 time and memory on an 8-core machine with 24 GB. The sign-off needs every net
 routed, no router DRC violation, and setup and hold slack of 0 or more at the
-WC and BC corners, at 2,778 ps with the SDC's port delays. The port delays
-are given against a virtual clock whose latency stands for the chip's clock
-tree at the neighbouring registers, 850 ps at full size and 0 at the small
-size (`syn/config.mk`). `syn/pnr_check.tcl` takes the router's violation
-count from the flow's metrics and runs the stock OpenROAD commands on the
-final layout with the flow's SDC and parasitics: `design_is_routed`,
-`check_placement`, `check_setup` (every port delayed against the virtual
-clock and every endpoint constrained) and `report_check_types` at each
-corner. A figure that is missing or unreadable fails.
+WC and BC corners, at 2,778 ps with the SDC's port delays.
 
-The reduced-size layouts (`PNR_SIZE=small`) are listed below (slack in ps).
-The commit named is that of the run. For jf_regs, jf_reclaim, jf_qm, jf_rank
-and jf_aft it holds the unit's release RTL. jf_tree and jf_deq are unchanged
-since their runs. The jf_deq row of the full build passed an earlier and
-larger version of the check, which also traced every routed net for opens.
+The ports of the block keep a budget of 30 % of the period as maximum delay
+and 5 % as minimum. Every net between two units has a boundary time in the
+SDC, the time after the clock edge at which it is due at the boundary. The
+driving unit gets an output delay of the period less that time and the
+receiving unit an input delay of that time, so the two sides of every
+crossing add up to exactly one period, and a unit that passes a net through
+keeps the time between its two boundaries. A path through two or three units
+is therefore held to one period in all, as in `make synth`. The boundary
+times were set from OpenSTA runs on each unit before placement at commit
+403bd4e (Jarafuel-PIFO verification, section 13). The minimum delay of a
+crossing is 0 on both sides. The port delays are given against a virtual
+clock whose latency stands for the chip's clock tree at the neighbouring
+registers, 850 ps at full size and 0 at the small size (`syn/config.mk`).
+One SDC cannot give a latency per corner, so setup is checked with the
+slow-corner latency and every hold check with the fast-corner figure (400 ps
+at full size) by moving the minimum port delays. `syn/pnr_check.tcl` takes the
+router's violation count from the flow's metrics and runs the stock OpenROAD
+commands on the final layout with the flow's SDC and parasitics:
+`design_is_routed`, `check_placement`, `check_setup` (every port delayed
+against the virtual clock and every endpoint constrained) and
+`report_check_types` at each corner. A figure that is missing or unreadable
+fails.
 
-| Unit | Build | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| jf_regs | small | a189052 | 10,064 | +1,350.8 | +26.8 | +1,650.3 | +21.5 | 0 | pass, the release RTL differs only in the ID constant |
-| jf_reclaim | small | 21d4c6b | 4,192 | +1,360.2 | +14.8 | +1,677.8 | +32.5 | 0 | pass |
-| jf_qm | small | b45a1ba | 28,932 | +608.8 (global route) | - | - | - | - | in detailed routing |
-| jf_rank | small | 4c39e73 | 16,375 | +12.3 (global route) | - | - | - | - | in detailed routing |
-| jf_aft | small | 4c39e73 | 26,417 | -19.3 (global route) | - | - | - | - | in detailed routing |
-| jf_tree | small | 2aadb9f | 7,743 | +617.7 | +26.5 | +1,321.1 | +36.3 | 0 | pass, RTL equal in function since |
-| jf_deq | small | 5f6fd30 | 3,889 | +891.0 | +9.1 | +1,470.5 | +51.4 | 0 | pass, RTL unchanged since |
-| jf_deq | full | d4bda8b | 4,070 | +820.6 | +11.4 | +1,442.8 | +51.4 | 0 | pass, earlier check |
+Every unit was laid out again at the small size (`PNR_SIZE=small`) with
+these constraints, and the results are listed below (slack in ps). The
+commit named is that of the run, and every unit's RTL is unchanged since its
+run. Cells are those of the detailed placement. Every row is the check of
+`make pnr_check` against the SDC at commit bfd482e, which moved two boundary
+times after the runs to the split that the layouts measured
+(`tree_op_refill_clamp` and `aft_dec_valid`, Jarafuel-PIFO verification,
+section 13.1). Before that move jf_aft failed by 7.27 ps at the WC corner.
+The hold slack of jf_aft is 0 on a net that it passes straight through, whose
+hold check belongs to the receiving unit.
+
+| Unit | Commit | Cells | WC setup | WC hold | BC setup | BC hold | DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| jf_tree | ec1a139 | 8,303 | +147.6 | +38.6 | +299.2 | +17.6 | 0 | pass |
+| jf_deq | 3cf2be0 | 3,772 | +106.3 | +17.8 | +253.9 | +8.9 | 0 | pass |
+| jf_reclaim | 3cf2be0 | 4,584 | +220.9 | +16.2 | +544.6 | +12.4 | 0 | pass |
+| jf_regs | dd38fc2 | 11,908 | +183.1 | +38.6 | +356.4 | +25.1 | 0 | pass |
+| jf_rank | b5f70d7 | 18,449 | +19.5 | +56.1 | +202.1 | +20.9 | 0 | pass |
+| jf_aft | b5f70d7 | 27,056 | +9.6 | +0.0 | +274.3 | +0.0 | 0 | pass |
+| jf_qm | ec1a139 | 30,713 | +11.5 | +52.6 | +208.8 | +21.8 | 0 | pass |
+
+The jf_deq row of the full build (commit d4bda8b, 4,070 cells, WC setup
++820.6 ps) passed an earlier version of the check with the earlier SDC,
+which gave every port 30 % of the period.
 
 At full size the units with macros were run as listed below (slack in ps at
 the WC corner from the flow's reports after detailed placement and after the
-clock tree, `make pnr PNR_SIZE=full`). No run reached detailed routing.
+clock tree, `make pnr PNR_SIZE=full`), all with the earlier SDC. No run
+reached detailed routing, and none was repeated with the boundary times.
 
 | Unit | Commit | Macros | Placed | Clock tree | Outcome |
 | --- | --- | --- | --- | --- | --- |
@@ -244,16 +277,19 @@ gives the details of the earlier runs.
   and 1.6, and the fidelity workload gives the largest. One packet is 0.1
   point.
 - Both mappings meet the clock before placement, but the aim of a 280 ps
-  margin, a tenth of the period, is missed: +190.8 ps with every module mapped
-  alone and +235.9 ps with every unit mapped as one module (`make synth` and
-  `make synth SYNTH_FLATTEN=units` at commit fe3a017), both on paths into a
+  margin, a tenth of the period, is missed: +137.0 ps with every module mapped
+  alone and +122.7 ps with every unit mapped as one module (`make synth` and
+  `make synth SYNTH_FLATTEN=units` at commit dd38fc2), both on paths into a
   level-2 node of the tree.
 - One chain of compares still crosses a unit boundary within a cycle: the
   clamp outcomes on the tree's op bus (`tree_op_push_clamp`,
   `tree_op_refill_clamp`) come from the clamp compare in jf_aft and enter the
   compare of a level-2 node in jf_tree. This is the units-mapping worst path
   above. Moving the clamp outcome into a register changes when a refill
-  enters the tree and was not done.
+  enters the tree and was not done. The SDC holds this path and the other
+  paths across units to one period in all (see Layout), and at full size it
+  leaves each of the three units on the refill clamp 71 to 79 ps before
+  placement (Jarafuel-PIFO verification, section 13).
 - The look-ahead reads of the pop path still take their address from the
   candidate select of the same cycle: the payload and next word in jf_qm and
   the queue tables of jf_aft. The candidate of a pop in cycle *t* is known
@@ -261,9 +297,10 @@ gives the details of the earlier runs.
   cycle earlier, which is a change of jf_tree that was not made. The select
   itself is now an AND of flip-flops. The walker's chase from one RAM's read
   data into another RAM's address is gone (two-ended walk, registered reads).
-- At full size, the layouts of the release RTL are not finished.
-  The jf_regs run on the release RTL was stopped in global placement after 52 min of macro placement, and the jf_rank run ended in floorplanning, so neither gives a figure after the clock tree.
-  The runs on the RTL of 1.0 missed by 808.7 ps (jf_regs, counter read
+- At full size no layout is finished. The jf_regs run on the RTL of
+  release 1.1 was stopped in global placement after 52 min of macro
+  placement, and the jf_rank run ended in floorplanning, so neither gives a
+  figure after the clock tree. The runs on the RTL of 1.0 missed by 808.7 ps (jf_regs, counter read
   through the bank select of 64 macros) and 59.7 ps (jf_rank,
   `tree_first_entry` through the window update) after the clock tree, and
   version 1.1 makes the changes those misses named (registered counter
@@ -272,7 +309,24 @@ gives the details of the earlier runs.
   jf_qm and jf_tree were not run at full size, so their full-size timing rests
   on `make synth`, and design review finding 3 of the tree's forwarding stays
   open.
-- The reduced-size layouts of jf_qm, jf_rank and jf_aft on the release RTL were still in detailed routing at the time of writing. After global routing jf_qm estimated +608.8 ps and jf_rank +12.3 ps (+41.3 ps after the clock tree), and jf_aft missed by 19.3 ps on the path from the `qm_la_payload` input through to the `aft_pop_payload` output, which lies between the two 30 % port budgets. This is the fourth jf_aft attempt, with -0.2 ps the best figure (commit 2f41224). That feed-through is part of the look-ahead path above.
+- Under HOST, the base in force does not take in the pops of the three
+  cycles before a beat commits, so a beat committed within three cycles of
+  the pop of the smallest entry is still unwrapped against that entry. A key
+  that lies 2^15 away from such a minimum can be clamped although the tree
+  no longer holds it (Jarafuel-PIFO design review, section 10, finding 3).
+- Every unit passes the sign-off at the small size, but with little setup
+  margin in jf_aft (+9.6 ps), jf_qm (+11.5 ps) and jf_rank (+19.5 ps) at the
+  WC corner, on the paths that cross units. Two boundary times were moved
+  after the layouts, and the sign-off of the layouts made before the move was
+  repeated with the moved times. At full size the refill clamp leaves each
+  of its three units 71 to 79 ps before placement, and no full-size layout
+  has been made with the boundary times.
+- At the small size the virtual clock has no latency while each unit has
+  its own clock tree, and a crossing's minimum delay is 0 on both sides. Each
+  receiving unit therefore fixes hold against the whole insertion delay of
+  its own tree, with buffers on its inputs, and each driving unit loses that
+  delay from its output budget. The two sides of a crossing still add up to
+  one period, but the hold buffers are more than the chip would need.
 - The sign-off check reads the stock flow's reports and runs its stock
   commands only. It no longer traces routed nets for opens, compares the DRC
   report with the router's markers or checks parasitic annotation, as an
@@ -281,8 +335,8 @@ gives the details of the earlier runs.
   edges of its tile windows (verification document, section 13).
 - Gate-level simulation (`make gls`, with hierarchy kept and with
   `SYNTH_FLATTEN=units`) was last run at commit aa342ac, on the RTL of 1.0,
-  and was not repeated on the release RTL. It covers the reduced-size build
-  at zero delay with two top-level tests. The placed and routed netlists of
+  and was not repeated on release 1.1 or on the current RTL. It covers the
+  reduced-size build at zero delay with two top-level tests. The placed and routed netlists of
   `make pnr` have not been simulated. On either netlist only the register
   port checker (`jf_regs_chk`) and the two monitors (`jf_tree_mon`,
   `jf_qm_mon`) bind, because they read unit ports alone. The other checkers
@@ -371,33 +425,41 @@ commit given.
 
 | Figure | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| enqueue to dequeue beat, idle block, unpaced queue | 24 cycles or fewer | 21 cycles in the full build, 21 to 23 in the small build | `make test` | fbe1fea |
-| lone backlogged unpaced queue | a send at most every 16 cycles | 16 cycles between sends in both builds (3,839 and 1,927 sends) | `make test` | fbe1fea |
-| decisions with all 4,096 queues backlogged | one every 9 cycles over 256 cycles | 4,080 decisions, at least 31 in every 256 cycles, gaps of 12 or less, full build | `make test` | fbe1fea |
-| decisions at saturation, small build | one every 9 cycles over 256 cycles, gaps of 12 or less | at least 30 in every 256 cycles, gaps of 12 or less | `make test` | fbe1fea |
-| pacing accuracy, lone queue, tau of 1 us or more, 2.78 ns per cycle | mean rate within 0.1 % over 1,000 descriptors | 0.015 % over 1,000 descriptors, small build | `make test` | fbe1fea |
-| early releases, order and per-queue FIFO order | none wrong on any beat | none in 15,621 decisions of `shp_main_path` (full build) and every other shaper test | `make test` | fbe1fea |
-| list tests against the list model, both builds | pass | 9 of 9 pass | `make test` | fbe1fea |
+| enqueue to dequeue beat, idle block, unpaced queue | 24 cycles or fewer | 21 cycles in the full build, 21 to 23 in the small build, and 24 at most when started at every phase of the SCRUB grid | `make test` | 587f226 |
+| lone backlogged unpaced queue | a send at most every 16 cycles | 16 cycles between sends in both builds, started at every phase of the SCRUB grid (4,864 and 1,216 gaps) | `make test` | 587f226 |
+| decisions with all 4,096 queues backlogged | one every 9 cycles over 256 cycles | 4,080 decisions, at least 31 in every 256 cycles, gaps of 12 or less, full build | `make test` | 587f226 |
+| decisions at saturation, small build | one every 9 cycles over 256 cycles, gaps of 12 or less | at least 29 in every 256 cycles, gaps of 12 or less | `make test` | 587f226 |
+| decisions with head arrivals and reinserts competing, 1,024 queues, a quarter paced, list of about 900 entries | one every 9 cycles over 256 cycles, gaps of 12 or less | at least 28 in every 256 cycles and gaps of 12 or less over 4 seeds (176,798 windows checked), full build | `make test` | 587f226 |
+| flush of a queue that holds no descriptor | FLUSHING clear within a few cycles of the disable | QCTRL reads 1 120 cycles after the disable and a held enable, and a ninth disable behind eight such flushes is answered in 9 cycles, both builds | `make test` | 587f226 |
+| pacing accuracy, lone queue, tau of 1 us or more, 2.78 ns per cycle | mean rate within 0.1 % over 1,000 descriptors | 0.015 % over 1,000 descriptors, small build | `make test` | 587f226 |
+| early releases, order and per-queue FIFO order | none wrong on any beat | none in 15,571 decisions of `shp_main_path` (full build) and every other shaper test | `make test` | 587f226 |
+| list tests against the list model, both builds | pass | 9 of 9 pass | `make test` | 587f226 |
 
 Known issues of the shaper:
 
 - The shaper has no coverage build, no formal proofs, no mutant rows, no
   layout and no gate-level run yet, and `make coverage`, `make formal` and
   `make mutants` measure the main block only. `make synth SYNTH_BLOCK=shaper`
-  gives +330.8 ps worst setup slack (468,495 cells, 420 macros) with every
+  gave +330.8 ps worst setup slack (468,495 cells, 420 macros) with every
   module mapped alone and +864.8 ps with every unit mapped as one module
   (`SYNTH_FLATTEN=units`, 427,890 cells), at commit 931d6e7. The worst path
   of the first runs inside the list, from its row A flush matches through the
-  removal choice into the pointer array's shift.
+  removal choice into the pointer array's shift. The scheduler's arbitration
+  has changed since, and the block was not synthesized again.
 - The PIEO list alone maps to about 380,000 cells (its pointer array and the
   row write data), so it cannot be laid out whole on this machine.
 - The walker returns at least three entries every four cycles while pops
   take their slots, and one per cycle otherwise.
-- The windows in which an INSERT may or must be visible to an EXTRACT
-  (interface specification, section 6.2) allow up to 544 cycles after the
-  enqueue beat under full FIFOs, so the top-level model checks the order of
-  a decision only against entries certainly visible by then. The order among
-  equal ranks is checked only where one entry was certainly inserted first.
+- A head arrival is certainly visible to an EXTRACT only from *a* + 1,275
+  (*a* + 2,535 in the small build, interface specification, section 6.2). To
+  hold 28 decisions in every 256 cycles while every EXTRACT leaves its queue
+  backlogged, 28 reinserts and one SCRUB leave head arrivals only about 7 of
+  the 64 list operations of 256 cycles, so a head arrival behind a full
+  head-arrival FIFO waits far longer than the a + 544 of the earlier
+  arbitration, under which the decisions fell below that rate while many
+  queues opened. The top-level model checks the order of a
+  decision only against entries certainly visible by then, and the order
+  among equal ranks only where one entry was certainly inserted first.
 - The plan was changed in the points that the microarchitecture document
   lists in its section 10, among them a 76-bit list entry that carries the
   head index and the removal of flushed entries by SCRUB and by INSERT
