@@ -186,8 +186,8 @@ starts at a next-word macro of jf_qm, passes the refill clamp of jf_aft and
 ends in a level-2 node of the tree. The same runs at commit fe3a017, the RTL
 of release 1.1, gave +190.8 and +235.9 ps on the same paths into the tree.
 The tree's RTL has not changed since, and the cause of the difference was
-not traced. The tree document
-(Jarafuel-PIFO tree, section 3.3) describes the paths.
+not traced. The tree document (Jarafuel-PIFO tree, section 3.3) describes
+the paths.
 
 ## Layout
 
