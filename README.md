@@ -440,12 +440,13 @@ Known issues of the shaper:
 - The shaper has no coverage build, no formal proofs, no mutant rows, no
   layout and no gate-level run yet, and `make coverage`, `make formal` and
   `make mutants` measure the main block only. `make synth SYNTH_BLOCK=shaper`
-  gave +330.8 ps worst setup slack (468,495 cells, 420 macros) with every
-  module mapped alone and +864.8 ps with every unit mapped as one module
-  (`SYNTH_FLATTEN=units`, 427,890 cells), at commit 931d6e7. The worst path
-  of the first runs inside the list, from its row A flush matches through the
-  removal choice into the pointer array's shift. The scheduler's arbitration
-  has changed since, and the block was not synthesized again.
+  gives +330.8 ps worst setup slack (469,804 cells, 420 macros) with every
+  module mapped alone at commit f13f679, with the scheduler's new arbitration,
+  whose own worst path keeps +1,590.1 ps. The worst path runs inside the
+  list, from its row A flush matches through the removal choice into the
+  pointer array's shift. With every unit mapped as one module
+  (`SYNTH_FLATTEN=units`) the block gave +864.8 ps (427,890 cells) at commit
+  931d6e7, before the arbitration changed, and was not run again.
 - The PIEO list alone maps to about 380,000 cells (its pointer array and the
   row write data), so it cannot be laid out whole on this machine.
 - The walker returns at least three entries every four cycles while pops
