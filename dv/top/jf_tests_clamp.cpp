@@ -916,14 +916,31 @@ JF_TEST(rv1_window_lag_global) {
 
 namespace {
 
-// Queue 0 spends the only credit at rank 0, so the newest committed wide rank
-// is 0 when the first beat commits. The second beat unwraps to 33,000 against
-// the first beat's rank while the window is empty in force, and against the
-// base set by the first PUSH after that. Neither beat is clamped.
+// Queue 0 spends the only credit at rank 0, so the tree is empty and no head
+// arrival waits when the first beat commits. The second beat unwraps to
+// 33,000 against the first beat, the oldest head arrival not yet in the tree,
+// while the window is empty in force, and against the base set by the first
+// PUSH after that. Neither beat is clamped.
 constexpr uint32_t EARLY_QUEUE = 1;
 constexpr uint32_t LATE_QUEUE  = 2;
 constexpr uint32_t EARLY_RANK  = 32000;
 constexpr uint32_t LATE_RANK   = 33000;
+
+// Reset under HOST with CREDIT_LIMIT at 1 and the one credit spent on a
+// beat of queue 0 at host rank 0, so the tree is empty, pops are held and no
+// head arrival waits
+void hold_pops(Harness &h, const char *what) {
+  h.reset(4, false);
+  h.model().record_inserts = true;
+  h.knobs.mac_mode         = MAC_NONE;
+  h.write_quiet(REG_CREDIT_LIMIT, 1);
+  h.send(0, 1, 0);
+  h.settle(2000);
+  h.run(8);
+  if (credit_balance(h) != 0) h.fail("%s: CREDIT_BAL is not 0 after the first pop", what);
+  h.dequeued.clear();
+  h.record_dequeued = true;
+}
 
 uint64_t accept_beat(Harness &h, uint32_t queue, uint32_t length, uint32_t rank) {
   h.send(queue, length, rank);
@@ -942,23 +959,12 @@ uint64_t accept_beat(Harness &h, uint32_t queue, uint32_t length, uint32_t rank)
 void host_unwrap_case(Harness &h, int gap, bool empty_window) {
   char what[80];
   snprintf(what, sizeof(what), "second beat %d cycles behind", gap);
-  h.reset(4, false);
-  h.model().record_inserts = true;
-  h.knobs.mac_mode         = MAC_NONE;
-  h.write_quiet(REG_CREDIT_LIMIT, 1);
-
-  // Drain to an empty tree with no credit left
-  h.send(0, 1, 0);
-  h.settle(2000);
-  h.run(8);
-  if (credit_balance(h) != 0) h.fail("%s: CREDIT_BAL is not 0 after the first pop", what);
+  hold_pops(h, what);
   uint32_t clamps   = h.read(REG_CNT_CLAMPS);
   uint32_t accepted = h.read(REG_CNT_ACCEPTED);
   h.run(8);
 
   // Two beats gap cycles apart, held in the tree
-  h.dequeued.clear();
-  h.record_dequeued = true;
   size_t from       = h.model().insert_log.size();
   uint64_t first    = accept_beat(h, EARLY_QUEUE, 64, EARLY_RANK);
   h.run(uint64_t(gap - 1));
@@ -1036,22 +1042,6 @@ struct Leaving {
   uint32_t queue;
   uint32_t key;
 };
-
-// Reset under HOST with CREDIT_LIMIT at 1 and the one credit spent on a
-// beat of queue 0 at host rank 0, so the tree is empty, pops are held and the
-// newest head_pre wide rank is 0
-void hold_pops(Harness &h, const char *what) {
-  h.reset(4, false);
-  h.model().record_inserts = true;
-  h.knobs.mac_mode         = MAC_NONE;
-  h.write_quiet(REG_CREDIT_LIMIT, 1);
-  h.send(0, 1, 0);
-  h.settle(2000);
-  h.run(8);
-  if (credit_balance(h) != 0) h.fail("%s: CREDIT_BAL is not 0 after the first pop", what);
-  h.dequeued.clear();
-  h.record_dequeued = true;
-}
 
 // Beats accepted in consecutive cycles, returning the first acceptance cycle
 uint64_t send_burst(Harness &h, const std::vector<HostBeat> &beats, const char *what) {
