@@ -1780,6 +1780,129 @@ SHP_TEST(dr_s16_queue_count) {
   h.require_cover("status_BAD_QUEUE", QUEUES / 2);
 }
 
+// Access rules of section 8.1 while QSEL is at or above the queue limit:
+// every per-queue access, read or write, returns SLVERR and has no effect,
+// and every global register is still read and written as usual. The
+// expected response of each access is taken from the rule itself and also
+// checked by the harness against the model, which gives the read values.
+// The out-of-range values include ones whose low bits name a queue in use,
+// so an access that reached a queue would change one the test watches.
+const uint32_t PER_QUEUE_REGS[] = {JF_SHP_REG_QCTRL, JF_SHP_REG_QGAP,  JF_SHP_REG_QTAU,
+                                   JF_SHP_REG_QCAP,  JF_SHP_REG_QDEPTH, JF_SHP_REG_QSENT,
+                                   JF_SHP_REG_QDROPPED};
+const uint32_t GLOBAL_READS[]   = {JF_SHP_REG_ID,           JF_SHP_REG_STATUS,
+                                   JF_SHP_REG_CONTROL,      JF_SHP_REG_QUEUE_COUNT,
+                                   JF_SHP_REG_LIST_COUNT,   JF_SHP_REG_FREE_COUNT,
+                                   JF_SHP_REG_FLUSH_STATUS, JF_SHP_REG_CNT_ACCEPTED,
+                                   JF_SHP_REG_CNT_QFULL,    JF_SHP_REG_CNT_SFULL,
+                                   JF_SHP_REG_CNT_BADQ,     JF_SHP_REG_CNT_DISABLED,
+                                   JF_SHP_REG_CNT_SENT,     JF_SHP_REG_CNT_STALE,
+                                   JF_SHP_REG_CNT_SCRUBBED, JF_SHP_REG_CNT_FLUSHED,
+                                   JF_SHP_REG_QSEL};
+constexpr int RESP_OKAY   = 0;
+constexpr int RESP_SLVERR = 2;
+
+void expect_resp(Harness &h, const char *what, uint32_t addr, uint32_t qsel, int seen,
+                 int expected) {
+  if (seen == expected) {
+    cover(h, expected == RESP_SLVERR ? "bad_qsel_slverr" : "bad_qsel_okay", 1);
+    return;
+  }
+  h.fail("%s of offset %03x with QSEL %u (queue limit %u) answered %d, expected %s (section 8.1)",
+         what, addr, qsel, QUEUES, seen, expected == RESP_SLVERR ? "SLVERR" : "OKAY");
+}
+
+// One round of accesses with QSEL at value, which must be out of range
+void bad_qsel_round(Harness &h, uint32_t value) {
+  const uint32_t field = value & 0x3FFF;
+  expect_resp(h, "write", JF_SHP_REG_QSEL, field, h.write(JF_SHP_REG_QSEL, value), RESP_OKAY);
+  int resp      = -1;
+  uint32_t back = h.read(JF_SHP_REG_QSEL, &resp);
+  expect_resp(h, "read", JF_SHP_REG_QSEL, field, resp, RESP_OKAY);
+  if (back != field)
+    h.fail("QSEL reads %u after a write of %08x, expected %u (section 8.3)", back, value, field);
+
+  // Per-queue registers: reads first, then writes of values that would show
+  // on the aliased queue (enable, pace, a cap of 1), then reads again
+  for (uint32_t addr : PER_QUEUE_REGS) {
+    h.read(addr, &resp);
+    expect_resp(h, "read", addr, field, resp, RESP_SLVERR);
+  }
+  const uint32_t data[] = {JF_SHP_QCTRL_ENABLE, 0x123456, 0x654321, 1, 5, 7, 9};
+  for (size_t i = 0; i < sizeof(data) / sizeof(data[0]); i++)
+    expect_resp(h, "write", PER_QUEUE_REGS[i], field, h.write(PER_QUEUE_REGS[i], data[i]),
+                RESP_SLVERR);
+  expect_resp(h, "write", JF_SHP_REG_QCTRL, field, h.write(JF_SHP_REG_QCTRL, 0), RESP_SLVERR);
+  for (uint32_t addr : PER_QUEUE_REGS) {
+    h.read(addr, &resp);
+    expect_resp(h, "read", addr, field, resp, RESP_SLVERR);
+  }
+
+  // Global registers: every read, a writable register written and read
+  // back, a read-only one written, an offset not listed
+  for (uint32_t addr : GLOBAL_READS) {
+    h.read(addr, &resp);
+    expect_resp(h, "read", addr, field, resp, RESP_OKAY);
+  }
+  expect_resp(h, "write", JF_SHP_REG_QUEUE_COUNT, field,
+              h.write(JF_SHP_REG_QUEUE_COUNT, QUEUES - 1), RESP_OKAY);
+  uint32_t count = h.read(JF_SHP_REG_QUEUE_COUNT, &resp);
+  expect_resp(h, "read", JF_SHP_REG_QUEUE_COUNT, field, resp, RESP_OKAY);
+  if (count != QUEUES - 1)
+    h.fail("QUEUE_COUNT reads %u after a write of %u with QSEL %u", count, QUEUES - 1, field);
+  expect_resp(h, "write", JF_SHP_REG_QUEUE_COUNT, field, h.write(JF_SHP_REG_QUEUE_COUNT, QUEUES),
+              RESP_OKAY);
+  expect_resp(h, "write", JF_SHP_REG_CNT_SENT, field, h.write(JF_SHP_REG_CNT_SENT, 0), RESP_OKAY);
+  h.read(JF_SHP_REG_QSEL + 0x20, &resp);
+  expect_resp(h, "read", JF_SHP_REG_QSEL + 0x20, field, resp, RESP_SLVERR);
+}
+
+SHP_TEST(cc_bad_qsel) {
+  h.reset();
+  // Queue 0 backlogged under PAUSE, queue 1 enabled and empty, queue
+  // QUEUES - 1 left disabled
+  const uint32_t held = 0, open = 1, off = QUEUES - 1;
+  enable(h, held);
+  enable(h, open);
+  pause(h, true);
+  for (int i = 0; i < 3; i++) h.send(held, uint32_t(h.pick(64, 1518)), uint32_t(h.pick(0, 0xFFFF)));
+  h.run_until([&] { return h.enq_idle() && h.model.responses_seen() == h.model.accepted_beats(); },
+              20000, "the backlog beats");
+
+  // Out of range: the limit, the limit plus the queues above, the top of the
+  // field, and a write with bits above the field set
+  const uint32_t values[] = {QUEUES + held, QUEUES + open, 0x2000 + off, 0x3FFF,
+                             0xFFFF0000u | (QUEUES + held)};
+  for (uint32_t value : values) bad_qsel_round(h, value);
+
+  // PAUSE written and cleared with QSEL out of range: the backlog is sent
+  int resp = -1;
+  h.write(JF_SHP_REG_QSEL, QUEUES);
+  size_t from = h.deq_log.size();
+  expect_resp(h, "write", JF_SHP_REG_CONTROL, QUEUES, h.write(JF_SHP_REG_CONTROL, 0), RESP_OKAY);
+  h.run_until([&] { return h.deq_log.size() >= from + 3; }, 20000,
+              "the backlog after PAUSE cleared");
+
+  // The queues the rounds aliased kept their state: queue 0 still enabled
+  // and sending, queue 1 enabled, queue QUEUES - 1 disabled, caps and pacing
+  // unchanged. The model gives every value read here.
+  for (uint32_t q : {held, open, off}) {
+    h.write(JF_SHP_REG_QSEL, q);
+    for (uint32_t addr : PER_QUEUE_REGS) {
+      h.read(addr, &resp);
+      expect_resp(h, "read", addr, q, resp, RESP_OKAY);
+    }
+  }
+  h.send(held, 64, 10);
+  h.send(open, 64, 20);
+  h.send(off, 64, 30);
+  h.settle();
+  h.require_cover("bad_qsel_slverr", 5 * (2 * 7 + 8 + 1));
+  h.require_cover("bad_qsel_okay", 5 * 23 + 1 + 21);
+  h.require_cover("status_DISABLED", 1);
+  h.require_cover("read_checked", 100);
+}
+
 // All 4,096 queues backlogged, two descriptors each: the list full, then the
 // rate of section 6.4 while it drains
 SHP_TEST(cc_all_queues) {

@@ -59,10 +59,10 @@ SHP_CORNER_SMALL := cc_full_head cc_extract_merge cc_equal_ranks cc_elig_in_flig
                     dr_s5_tat_forward dr_s6_pace_accuracy dr_s7_flush_churn dr_s8_ha_burst \
                     dr_s10_merge dr_s11_scrub_slot dr_s12_empty_flush dr_s13_busy_row \
                     dr_s14_shared_row dr_s15_flush_pattern dr_s16_queue_count dr_s17_starved_row \
-                    cc_empty_flush_end dr_s18_empty_extract dr_s19_scrub_phase
+                    cc_empty_flush_end dr_s18_empty_extract dr_s19_scrub_phase cc_bad_qsel
 SHP_CORNER_FULL  := cc_full_tail cc_full_next_full cc_all_queues dr_s1_pool_pattern \
                     cc_empty_flush_end dr_s18_empty_extract dr_s19_scrub_phase \
-                    dr_s20_scrub_no_insert
+                    dr_s20_scrub_no_insert cc_bad_qsel
 
 $(foreach t,$(SHP_CORNER_SMALL),$(eval $(call shp_top_test,$(t),small,1,300)))
 $(foreach t,$(SHP_CORNER_FULL),$(eval $(call shp_top_test,$(t),full,1,600)))
