@@ -1869,8 +1869,9 @@ SHP_TEST(cc_bad_qsel) {
   h.run_until([&] { return h.enq_idle() && h.model.responses_seen() == h.model.accepted_beats(); },
               20000, "the backlog beats");
 
-  // Out of range: the limit, the limit plus the queues above, the top of the
-  // field, and a write with bits above the field set
+  // Out of range: the limit plus queue 0 and plus queue 1, 0x2000 plus the
+  // last queue, the top of the field, and the limit plus queue 0 written
+  // with bits above the field set
   const uint32_t values[] = {QUEUES + held, QUEUES + open, 0x2000 + off, 0x3FFF,
                              0xFFFF0000u | (QUEUES + held)};
   for (uint32_t value : values) bad_qsel_round(h, value);
